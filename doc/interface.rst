@@ -1,0 +1,958 @@
+Sobral-BISR interface specification
+===================================
+
+Sobral-BISR is a test-access and memory-repair hub for one power domain. One
+instance is placed per domain and the instances are chained hop by hop from the
+chip's two test pins. Each hub has an upstream and a downstream serial port,
+an APB3 slave for boot firmware, a shared test bus to the SRAM instances of its
+domain, a serial repair chain through their repair ports, and a scan interface
+to up to 64 segments. Instances differ only in their parameters.
+
+This document specifies what is seen at the ports and in the registers. Every
+number a testbench needs is given once, here. Constants, codes and field
+positions also appear by name in the package ``sbr_pkg``.
+
+Clocking and reset
+------------------
+
+The hub runs on one clock, ``i_clk`` (480 MHz in the reference flow), with one
+synchronous active-low reset, ``i_rst_n``. The APB slave, the SRAM test bus,
+the repair chain and the segment interface are synchronous to ``i_clk``. The
+two receive wires, ``i_pwr_good`` and ``i_wake_req`` are asynchronous and pass
+through two-flop synchronizers. Each hub is reset alone; a reset of one hub is
+the only partial reset in the system.
+
+While ``i_rst_n`` is low, the hub holds both send wires low and drives every
+select, enable, shift, capture, update, ``o_mem_ready``, ``o_wake_ack``,
+``o_irq`` and ``o_pready`` low. No port accepts a transfer while the logic
+behind it is in reset. The first cycle after reset accepts an APB access and
+samples the receive wires.
+
+After reset every register takes its reset value (so the boot mode is BIST),
+the sequence number expected by the engine is 0 with no replay possible, both
+send sides are DOWN, and both links train again as described under
+`Link states and training`_. The staging RAM and the receive buffers are not
+reset and are never read before they are written.
+
+The neighbours of a hub in reset lose lock within 32 bit times, drop their send
+sides toward it to DOWN and answer packets for it with NO_ROUTE. Packets that
+were in flight through it are lost or arrive aborted.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 16 56
+
+   * - port
+     - dir
+     - width
+     - function
+   * - ``i_clk``
+     - in
+     - 1
+     - hub clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous active-low reset
+   * - ``i_up_rx``
+     - in
+     - 1
+     - upstream receive wire, asynchronous
+   * - ``o_up_tx``
+     - out
+     - 1
+     - upstream send wire
+   * - ``i_dn_rx``
+     - in
+     - 1
+     - downstream receive wire, tied low on the last hub
+   * - ``o_dn_tx``
+     - out
+     - 1
+     - downstream send wire
+   * - ``i_pwr_good``
+     - in
+     - 1
+     - SRAM supply of the domain is good, asynchronous
+   * - ``i_wake_req``
+     - in
+     - 1
+     - wake request, asynchronous; falling edge is the power-off request
+   * - ``o_wake_ack``
+     - out
+     - 1
+     - wake acknowledge
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB3 control
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB3 byte address
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB3 write data
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB3 read data
+   * - ``o_pready``, ``o_pslverr``
+     - out
+     - 1
+     - APB3 ready and error
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt
+   * - ``o_mem_ready``
+     - out
+     - 1
+     - functional SRAM access in the domain is allowed
+   * - ``o_tb_addr``
+     - out
+     - ADDR_W
+     - test bus word address
+   * - ``o_tb_wdata``
+     - out
+     - 32
+     - test bus write data
+   * - ``o_tb_we``
+     - out
+     - 1
+     - test bus write enable
+   * - ``o_tb_sel``
+     - out
+     - NUM_MEMS
+     - one select per SRAM instance
+   * - ``i_tb_rdata``
+     - in
+     - NUM_MEMS x 32
+     - read data of each instance
+   * - ``o_rep_shift``, ``o_rep_sdi``, ``o_rep_update``
+     - out
+     - 1
+     - repair chain shift enable, serial data and update
+   * - ``i_rep_sdo``
+     - in
+     - 1
+     - repair chain serial data from the last instance
+   * - ``o_seg_sel``
+     - out
+     - NUM_SEGS
+     - one-hot segment select
+   * - ``o_seg_capture``, ``o_seg_shift``, ``o_seg_update``
+     - out
+     - 1
+     - segment capture, shift and update
+   * - ``o_seg_tdi``
+     - out
+     - 1
+     - segment scan input
+   * - ``i_seg_tdo``
+     - in
+     - NUM_SEGS
+     - segment scan outputs
+
+.. list-table:: Parameters
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - parameter
+     - default
+     - meaning
+   * - ``HUB_ID``
+     - 0
+     - 4-bit identity returned in every response
+   * - ``NUM_MEMS``
+     - 8
+     - SRAM instances, 1 to 16
+   * - ``ADDR_W``
+     - 11
+     - test bus address width
+   * - ``MEM_WORDS``
+     - 2,048 each
+     - words of each instance, up to 2^ADDR_W, a multiple of the row size
+   * - ``MEM_COL_BITS``
+     - 2
+     - a row is 2^MEM_COL_BITS words
+   * - ``NUM_SEGS``
+     - 32
+     - scan segments, 1 to 64
+
+The row of a word address is ``addr >> MEM_COL_BITS``. Row fields are
+``ROW_W = ADDR_W - MEM_COL_BITS`` bits wide.
+
+Line code
+---------
+
+Each serial wire carries Manchester code with IEEE 802.3 polarity at one bit
+per eight hub cycles. A 0 is sent as a high half-bit followed by a low
+half-bit, a 1 as a low half-bit followed by a high half-bit, and every half-bit
+lasts four cycles of the sender's clock. The two ends of a wire run on
+independent clocks. The receiver oversamples the wire, re-times every bit on
+its mid-bit edge, and must decode a sender whose rate differs from its own by
+up to plus or minus 2% with any phase.
+
+The wire carries data bits and control symbols. Data bits are sent in flits of
+32 bits, least significant bit first, with no framing of their own. A control
+symbol lasts eight bit times (64 cycles). It starts with a sync of three high
+half-bits and one low half-bit, which Manchester data cannot produce, followed
+by a 6-bit code word sent as six Manchester bits, bit 0 first. The code word is
+``{parity, info[4:0]}`` with even parity over all six bits. A sender with
+nothing else to send sends IDLE, so the wire never rests while the hub is out
+of reset.
+
+.. list-table:: Control symbols
+   :header-rows: 1
+   :widths: 16 14 20 50
+
+   * - symbol
+     - info
+     - where
+     - meaning
+   * - IDLE
+     - 0x01
+     - flit boundary
+     - fill, keeps the receiver locked; also allowed between flits of a packet
+   * - START
+     - 0x02
+     - flit boundary
+     - a packet follows
+   * - END
+     - 0x03
+     - flit boundary
+     - end of packet, right after the trailer
+   * - ABORT
+     - 0x04
+     - flit boundary
+     - ends the packet in progress as bad
+   * - RESYNC(id)
+     - 0x06 + id
+     - flit boundary
+     - credit resync marker, id is one bit
+   * - TOKEN
+     - 0x08
+     - any bit boundary
+     - one credit returned
+   * - RREQ
+     - 0x09
+     - any bit boundary
+     - asks the other end's sender to resync
+   * - XOFF
+     - 0x0A
+     - any bit boundary
+     - stop request (lease)
+   * - XON
+     - 0x0B
+     - any bit boundary
+     - start request
+   * - RACK(id, free)
+     - 0x10 + 8 id + free
+     - any bit boundary
+     - resync acknowledge, free is 0 to 4
+
+Symbols marked "flit boundary" are boundary symbols and never appear between
+two data bits of one flit. The others are inserted symbols and may appear at
+any bit boundary, including inside a flit, so that a credit never waits behind
+a flit. A sender inserts a pending inserted symbol at its next bit boundary,
+ahead of data, in the priority order RACK, TOKEN, RREQ, XOFF or XON. Every
+other info value, a RACK with free above 4 and a parity error are code errors.
+
+A receive side is locked after two valid symbols in a row. A valid symbol has
+a correct sync, correct parity and an assigned code. While it is not locked,
+the receive side acts on nothing it decodes. It drops to DOWN after 32 bit
+times (256 cycles) without a valid data bit or valid symbol. A code violation
+or a code error while locked is a framing error and does not by itself drop
+the lock.
+
+Packets
+-------
+
+A packet on the wire is START, a header flit, 0 to 8 payload flits, a trailer
+flit and END. IDLE may appear between flits of a packet when the sender runs
+out of data, and inserted symbols may appear anywhere. The header's length
+field gives the number of payload flits, so the receiver knows which flit is
+the trailer without waiting for END.
+
+.. list-table:: Command header
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - field
+     - bits
+     - use
+   * - hop count
+     - 31:28
+     - hubs still to pass; the packet is consumed where it is zero
+   * - opcode
+     - 27:24
+     - see `Commands`_
+   * - length
+     - 23:20
+     - payload flits, 0 to 8
+   * - sequence
+     - 19:12
+     - checked for state-changing commands
+   * - argument
+     - 11:0
+     - register word address, or segment, bank and chunk
+
+.. list-table:: Response header
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - field
+     - bits
+     - use
+   * - hub id
+     - 31:28
+     - ``HUB_ID`` of the responding hub
+   * - code
+     - 27:24
+     - see `Response codes`_
+   * - length
+     - 23:20
+     - payload flits, 0 to 8
+   * - sequence
+     - 19:12
+     - the command's sequence number, echoed
+   * - detail
+     - 11:0
+     - code-specific, zero unless stated
+
+The trailer is ``{16'h0000, crc}``. The CRC-16 uses the polynomial 0x1021 and
+the initial value 0xFFFF, with no reflection and no final inversion. It covers
+every header and payload bit in wire order, so each flit enters it least
+significant bit first, and is computed one bit at a time as
+``crc = {crc[14:0], 1'b0} ^ ((crc[15] ^ bit) ? 16'h1021 : 16'h0000)``. A
+stomped trailer is ``{16'h0000, ~crc}``.
+
+The receiver checks the trailer when it arrives. A trailer equal to
+``{0, crc}`` ends the packet good. A trailer equal to ``{0, ~crc}`` ends it bad
+and counts a stomped packet. Any other trailer ends it bad and counts a CRC
+error. A packet that ends bad is never executed. The sending port computes a
+fresh CRC for every packet it sends, so a hub that changes the hop count of a
+forwarded packet sends a correct trailer for the new header. A bad packet that
+is forwarded leaves with a stomped trailer if its trailer had arrived, and
+with ABORT in place of a trailer otherwise.
+
+Framing errors
+~~~~~~~~~~~~~~
+
+Each of the following is a framing error while the receive side is locked:
+
+* a code violation, or a code error;
+* a boundary symbol between two data bits of one flit;
+* a data bit outside a packet (counted once for a run of bits);
+* START inside a packet;
+* END anywhere but right after the trailer, or a data bit after the trailer;
+* a header whose length field is above 8;
+* a flit that finds the receive buffer full;
+* the receive side dropping to DOWN inside a packet.
+
+Every framing error increments the port's framing error counter, makes the
+port send RREQ, and makes the port's own sender start a resync because tokens
+sent to it may have been lost. After a framing error the receiver discards the
+line up to the next START.
+
+A framing error, or an ABORT, inside a packet whose header has entered the
+receive buffer and whose end has not, ends that packet as bad in stream order
+without using a buffer slot: the newest unread entry of the buffer, which then
+belongs to that packet, becomes the packet's bad end, or, when the buffer holds
+no unread entry, a one-entry pending flag supplies the bad end as the next
+entry read. If the header has not entered the buffer, the broken packet leaves
+no trace and no earlier packet is affected. A packet is complete when its
+trailer has been checked, so an error between the trailer and END affects no
+packet. ABORT outside a packet is ignored and ABORT is never a framing error.
+
+A flit that finds the buffer full is dropped. That needs a corrupted symbol
+that still decodes, such as a forged TOKEN, so it never appears in a clean
+run.
+
+Each port counts CRC errors, stomped packets received and framing errors in
+8-bit counters that saturate at 255. They are read in ``UP_ERRORS`` and
+``DN_ERRORS`` and cleared together by ``LINK_CTRL``.
+
+Credit flow control
+-------------------
+
+Each direction of each hop has a four-flit buffer at its receiver and a credit
+counter C at its sender. This is hop-by-hop credit flow control with the
+receive buffer sized to the credit round trip and credits counted in fixed
+units of one flit. The buffer covers the credit round trip as the N1 area does
+in "Buffer Management and Flow Control in the Credit Net ATM Host Interface",
+section 3.1, and the periodic resync follows the credit synchronization of the
+STP-ISS flow control survey for onboard networks, section "Developed flow
+control mechanism".
+
+The sender may start a flit (header, payload or trailer) only while C is above
+zero, and each flit costs one credit when it starts. ABORT and control symbols
+cost nothing. The receiver returns one TOKEN for every slot freed by reading a
+real entry out of its buffer (the pending bad end frees nothing) and one for
+every complete flit that arrived and was not stored. A freed slot's TOKEN
+starts on the wire within one bit time unless a RACK is being sent. On TOKEN
+the sender sets C to ``min(C + 1, 4)``.
+
+With C the sender's credits, I the flits in flight, O the flits in the
+receiver's buffer, U the slots freed and not yet returned and T the tokens in
+flight, ``C + I + O + U + T = 4`` at every instant of a loss-free link. At rest
+``C + O = 4``. The credit round trip of one flit (256 cycles), its decode, at
+most one bit of wait (8), the TOKEN (64) and its decode is under two flit
+times, so four credits keep the link busy.
+
+Resync
+~~~~~~
+
+A noisy line can lose flits and tokens, so the counts are resynchronized. The
+sender starts a resync:
+
+* after every 16th packet it sends (a packet ends with END or ABORT);
+* after any framing error on its own port's receive wire;
+* when it receives RREQ;
+* when C has been zero with a flit waiting for 1,024 cycles;
+* while its send side is DOWN and its receive side is locked (training).
+
+The sender sends RESYNC(id) at the next flit boundary, which may be inside a
+packet, counts the flits it starts after the marker (n) and keeps sending on
+its present credits. The receiver, on taking the marker while locked, replies
+RACK(id, 4 - O), with O the buffer occupancy when the marker is decoded, ahead
+of any later token, and drops the tokens it still owed. On RACK with the
+current id the sender sets ``C = max(free - n, 0)``. Tokens that crossed the
+marker are overwritten, and lost flits and tokens are restored. A RACK with
+another id is ignored. If no RACK arrives within 1,024 cycles of the marker,
+the sender toggles the id and sends a new marker, counting n from zero again.
+A trigger that comes while a resync is outstanding is merged into it, except
+that a framing error or RREQ that comes after the marker was sent starts one
+more resync after the outstanding one completes.
+
+Stop and start
+~~~~~~~~~~~~~~
+
+Software sets a stop request per port in ``LINK_CTRL``. While it is set, the
+port's receiver sends XOFF at once and again every 256 cycles. When it is
+cleared, the receiver sends XON once. The sender that receives XOFF finishes
+the packet in progress under its normal credits and starts no new packet until
+XON arrives or 1,024 cycles pass without XOFF. This is the stop and start link flow
+control of "Buffer Management and Flow Control in the Credit Net ATM Host
+Interface", section 3, made a lease so that a lost XON cannot stop a link for
+good. Stopping at a packet boundary keeps a half-sent response from holding
+the response merge of the next hub.
+Control symbols and resync markers are never stopped.
+
+Link states and training
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The send side of a port is DOWN after reset and whenever its own port's
+receive side is DOWN, and then its credit counter is zero. While DOWN it sends
+IDLE and, once its receive side is locked, a resync marker every 1,024 cycles
+(toggling the id) until a RACK with the current id makes it UP with
+``C = free``. A packet in progress when the send side goes DOWN ends with ABORT
+at the next flit boundary. While the send side is DOWN, the port accepts and
+discards the flits offered to it for sending. A tied-off downstream port
+therefore never comes up, and its send side stays DOWN.
+
+Routing
+-------
+
+The router reads the upstream port's receive buffer. A packet whose header
+has hop count zero is consumed by this hub. Otherwise, if the downstream send
+side is UP when the header is read, the packet is forwarded with its hop count
+decremented, flit by flit, as credits allow. Head-of-line blocking behind a
+forwarded packet is accepted. If the downstream send side is DOWN, the packet
+is consumed here and answered with NO_ROUTE when it ends good, which also
+covers a hop count that runs past the last hub. A bad packet is never
+answered. If the downstream port drops in the middle of a forwarded packet,
+the rest of that packet is discarded and the downstream port emits ABORT if it
+still drives its wire.
+
+Responses always travel upstream and are never consumed by a hub. The
+response merge joins local responses and the downstream port's received
+responses onto the upstream send port with packet-level round robin, so two
+packets are never interleaved and neither source waits more than one packet
+while the other has one ready. Commands may wait on responses, but responses
+never wait on commands, so the chain cannot deadlock while the tester drains
+its receive side.
+
+Commands
+--------
+
+The instrument access engine executes one command at a time in arrival order
+and answers every good packet consumed by its hub with exactly one response,
+in command order. A command is executed only after its packet ends good. A bad
+packet is dropped without a response and the tester retries on its own
+timeout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 8 10 58
+
+   * - command
+     - opcode
+     - length
+     - sequence checked
+     - effect and response
+   * - PING
+     - 0
+     - 0
+     - no
+     - none; OK with length 2, payload ``ID`` then ``PARAM``
+   * - REG_READ
+     - 1
+     - 0
+     - no
+     - reads one register; OK with length 1 and the data
+   * - REG_WRITE
+     - 2
+     - 1
+     - yes
+     - writes one register with the payload; OK with length 0
+   * - SHIFT_LOAD
+     - 3
+     - 8
+     - no
+     - writes one chunk of a staging bank; status, length 0
+   * - SHIFT_COMMIT
+     - 4
+     - 1
+     - yes
+     - capture, shift and update of one segment from a bank; status, length 0
+   * - SHIFT_READ
+     - 5
+     - 0
+     - no
+     - none; OK with length 8 and one chunk of capture data
+
+For REG_READ and REG_WRITE the argument's bits 9:0 are the register word
+address and bits 11:10 must be zero. The engine checks a good packet in this
+order, and the first check that fails gives the response:
+
+#. consumed because the downstream port is DOWN: NO_ROUTE, with the hop count
+   as received in detail bits 3:0;
+#. opcode not in the table: BAD_OPCODE;
+#. length not as in the table: BAD_LEN;
+#. for REG_WRITE and SHIFT_COMMIT, the sequence rule below;
+#. the command's own checks, described with each command.
+
+Response codes
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 76
+
+   * - code
+     - value
+     - meaning
+   * - OK
+     - 0
+     - executed
+   * - SEQ_ERR
+     - 1
+     - sequence number not expected; detail bits 7:0 hold the expected value
+   * - BUSY
+     - 2
+     - resource in use, not executed, sequence not advanced
+   * - ABORTED
+     - 3
+     - the bank's last commit was aborted
+   * - NO_ROUTE
+     - 4
+     - downstream port DOWN, packet consumed here
+   * - BAD_OPCODE
+     - 5
+     - opcode not defined
+   * - BAD_LEN
+     - 6
+     - payload length wrong for the opcode, or shift length out of range
+   * - BAD_ADDR
+     - 7
+     - register unmapped or read-only, or segment out of range
+   * - NOT_READY
+     - 8
+     - staging data not valid for the request
+   * - NO_POWER
+     - 9
+     - domain power not good
+   * - REFUSED
+     - 10
+     - write refused while the sequencer runs
+
+Sequence numbers
+~~~~~~~~~~~~~~~~
+
+The engine keeps an expected sequence number E (reset 0) and a replay-valid
+bit (reset 0), both readable in ``SEQ_STATE``. A state-changing command whose
+sequence number equals E is executed, E advances by one modulo 256, the
+replay-valid bit is set, and the response is cached. One whose number equals
+E - 1 while the replay-valid bit is set is a retry: the cached response is sent
+again and nothing is executed. Any other number gets SEQ_ERR with E in the
+detail field. Until the first state-changing command after reset executes, no
+number counts as a retry, so a retry that crosses a reset of the hub gets
+SEQ_ERR with expected value 0 and never a cached answer.
+
+A command rejected with SEQ_ERR or BUSY does not advance the sequence. A
+command answered with BAD_ADDR, REFUSED, NOT_READY or NO_POWER after passing the
+sequence check has been executed: the sequence advances and that response is
+cached. Idempotent commands (PING, REG_READ, SHIFT_LOAD, SHIFT_READ) carry a
+number that is echoed and not checked.
+
+Staging banks and shifts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Shift data is staged in two banks of 4,096 bits. A bank is 16 chunks of 8
+words, and bit k of a bank is bit ``k mod 32`` of word ``k / 32``. Each chunk
+has a valid bit and each bank has a captured flag and an aborted flag, all
+cleared by reset.
+
+.. list-table:: Shift arguments
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - command
+     - argument bits
+     - field
+   * - SHIFT_LOAD, SHIFT_READ
+     - 3:0
+     - chunk
+   * - SHIFT_LOAD, SHIFT_READ
+     - 4
+     - bank
+   * - SHIFT_COMMIT
+     - 5:0
+     - segment
+   * - SHIFT_COMMIT
+     - 6
+     - bank
+   * - SHIFT_COMMIT
+     - 7
+     - capture requested
+
+The bank of every shift command is decided at its header. A SHIFT_LOAD or
+SHIFT_READ naming the bank in commit answers BUSY, and the flits of a BUSY load
+are drained with no effect. A SHIFT_LOAD or SHIFT_COMMIT naming a bank that an
+earlier SHIFT_READ is still reading for its response waits until that read has
+taken its last word, so a capture response never carries later data.
+
+A SHIFT_LOAD has an effect only when its packet ends good. It then writes its
+eight payload words into the chunk, in order, sets the chunk's valid bit,
+clears the bank's aborted flag, and answers OK. If the bank's captured flag
+was set, the load first clears every valid bit of the bank and the captured
+flag. A load whose packet ends bad leaves the bank's data and flags exactly as
+they were.
+
+SHIFT_COMMIT carries the shift length in bits in payload bits 12:0. After the
+sequence check it is answered at once: BUSY while the commit engine is active
+(sequence not advanced), BAD_ADDR for a segment at or above ``NUM_SEGS``,
+BAD_LEN for a length of 0 or above 4,096, NO_POWER while ``i_pwr_good`` is low,
+NOT_READY unless every chunk the length covers (chunks 0 to
+``(length - 1) / 256``) is valid and the bank's captured flag is clear, and
+otherwise OK. An accepted commit clears every valid bit of the bank, so each
+chunk must be loaded again before the next commit of that bank, and starts the
+commit engine.
+
+The commit engine drives the segment interface as follows, one step per cycle:
+
+#. ``o_seg_sel`` selects the segment (one-hot) and stays until the last step.
+#. If capture was requested, ``o_seg_capture`` is high for one cycle.
+#. For ``length`` cycles ``o_seg_shift`` is high and ``o_seg_tdi`` carries
+   bank bit k in the k-th cycle, starting at bit 0. In the same cycle the hub
+   samples ``i_seg_tdo`` of the selected segment, the value before the shift
+   edge, and writes it back as bank bit k.
+#. ``o_seg_update`` is high for one cycle.
+#. ``o_seg_sel`` falls.
+
+A segment shifts on every rising clock edge at which shift is high and its
+select is set, captures on an edge with capture high and updates on an edge
+with update high. When the commit completes, the valid bits of the chunks it
+covered and the bank's captured flag are set. The commit runs beside the
+command path, so loads into the other bank continue at line rate. No segment
+sees shift or update before its commit's packet has passed its CRC and the
+sequence check, and a retried commit is never applied twice.
+
+A power-off request or a watchdog expiry stops a running commit within 64
+cycles with no update pulse, drops the select, and sets the bank's aborted
+flag. SHIFT_READ checks, in order: bank in commit, BUSY; aborted flag set,
+ABORTED; captured flag clear or chunk not valid, NOT_READY; otherwise OK with
+the chunk's eight words as payload.
+
+Register access
+---------------
+
+Packets (REG_READ and REG_WRITE) and APB meet at one register file with one
+access port. When both request in the same cycle, the packet access goes
+first and the APB transfer waits one cycle. An APB transfer completes with one
+wait state, or two after a collision. ``PSLVERR`` is set for an unmapped
+address, for a write to a read-only register and for a refused write, and a
+read with ``PSLVERR`` returns zero. ``i_paddr[1:0]`` is ignored. The same
+cases answer a packet with BAD_ADDR or REFUSED.
+
+Writes to ``BOOT_CTRL``, ``MARCH_LEN``, ``MARCH_ELEM`` and ``RECORD`` are
+refused while the sequencer runs a BIST run or a reload. Where hardware and
+software change one register in the same cycle, the outcome is given with the
+register.
+
+Register map
+~~~~~~~~~~~~
+
+Offsets are byte addresses on APB. A packet uses the word address, the offset
+divided by four. Fields not listed read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - offset
+     - register
+     - access
+     - fields (reset value)
+   * - 0x000
+     - ID
+     - RO
+     - [31:16] 0x5B15, [15:8] version 0x01, [3:0] ``HUB_ID``
+   * - 0x004
+     - PARAM
+     - RO
+     - [4:0] ``NUM_MEMS``, [12:8] ``ADDR_W``, [18:16] ``MEM_COL_BITS``, [30:24] ``NUM_SEGS``
+   * - 0x010
+     - LINK_CTRL
+     - RW
+     - [0] upstream stop request (0), [1] downstream stop request (0), [8] counter clear, write 1, reads 0
+   * - 0x014
+     - LINK_STATUS
+     - RO
+     - [0] upstream receive locked, [1] upstream send UP, [4:2] upstream credits, [8] downstream receive locked, [9] downstream send UP, [12:10] downstream credits
+   * - 0x018
+     - UP_ERRORS
+     - RO
+     - [7:0] CRC errors, [15:8] stomped packets, [23:16] framing errors
+   * - 0x01C
+     - DN_ERRORS
+     - RO
+     - as ``UP_ERRORS`` for the downstream port
+   * - 0x020
+     - SEQ_STATE
+     - RO
+     - [7:0] expected sequence number (0), [8] replay valid (0)
+   * - 0x030
+     - IRQ_STATUS
+     - W1C
+     - [0] done, [1] unrepairable, [2] watchdog, [3] chain check, [4] link error (0)
+   * - 0x034
+     - IRQ_ENABLE
+     - RW
+     - bits as ``IRQ_STATUS`` (0)
+   * - 0x040
+     - BOOT_CTRL
+     - RW
+     - [0] boot mode, 0 BIST, 1 reload (0); [1] start run, write 1, reads 0; [4] solid background (1); [5] checkerboard background (0); [12:8] watchdog exponent (20)
+   * - 0x044
+     - SEQ_STATUS
+     - RO
+     - [2:0] sequencer state; [4] running; [5] memory ready; [6] chain check failed; [7] watchdog expired; [8] reload fell back to BIST
+   * - 0x048
+     - MARCH_LEN
+     - RW
+     - [3:0] number of march elements (6)
+   * - 0x060 + 4e
+     - MARCH_ELEM[e]
+     - RW
+     - e = 0 to 7; [10:0] march element (March C-)
+   * - 0x080 + 4i
+     - LIVE[i]
+     - RO
+     - i below ``NUM_MEMS``; [2:0] live state (NOT_RUN), [4] watchdog timeout, [31:16] row
+   * - 0x0C0 + 4i
+     - RECORD[i]
+     - RW
+     - i below ``NUM_MEMS``; [2:0] state (0), [31:16] row (0)
+
+Counter clear in ``LINK_CTRL`` and a counter increment in the same cycle leave
+the counter at 1. An ``IRQ_STATUS`` event and a write of 1 to the same bit in
+the same cycle leave the bit set. The link error event is any increment of a
+CRC, stomp or framing counter of either port. ``o_irq`` is high while any bit
+of ``IRQ_STATUS & IRQ_ENABLE`` is set. Row fields hold ``ROW_W`` bits and
+ignore the upper bits of a write.
+
+SRAM test bus
+-------------
+
+Every SRAM instance is wrapped so that it meets this contract. A cycle with
+``o_tb_sel[i]`` high and ``o_tb_we`` low is a read of word ``o_tb_addr`` of
+instance i. Its data appears on ``i_tb_rdata[i]`` in the next cycle and holds
+until the next read of that instance, because a write leaves it unchanged. A
+cycle with ``o_tb_sel[i]`` and ``o_tb_we`` high writes ``o_tb_wdata`` at the
+rising edge. Several selects may be high in one cycle for a read or a write,
+and then every selected instance performs the same operation. An instance is
+never selected with an address at or above its ``MEM_WORDS``. The test bus is
+idle (every select low) whenever the march engine is idle.
+
+Each instance has one spare row and a repair register of ``1 + ROW_W`` bits,
+``{enable, row}``. While enable is set, every access to the given row reaches
+the spare row.
+
+Repair chain
+------------
+
+The repair registers form one serial chain. The hub's ``o_rep_sdi`` enters
+instance 0, the serial output of instance i enters instance i + 1, and the
+serial output of instance ``NUM_MEMS - 1`` returns on ``i_rep_sdo``. Each
+instance holds a shift register of ``1 + ROW_W`` bits that takes the incoming
+bit at its top (the enable position) and passes out its bit 0 (row bit 0), and
+a repair latch behind it.
+
+On every rising edge with ``o_rep_shift`` high, every shift register shifts by
+one. The hub samples ``i_rep_sdo`` at the same edge, before it shifts. On a
+rising edge with ``o_rep_update`` high, every instance copies its shift
+register into its repair latch. A full load is ``L = NUM_MEMS x (1 + ROW_W)``
+bits, sent as the field of instance ``NUM_MEMS - 1`` first, row bit 0 first
+and enable last, then instance ``NUM_MEMS - 2``, down to instance 0.
+
+Every chain operation shifts the L bits, shifts the same L bits a second time
+while checking that the bits returning on ``i_rep_sdo`` equal the bits of the
+first shift in order, and then, only if every returned bit matched, pulses
+update. A mismatch is a chain check failure: no update pulse is given,
+``SEQ_STATUS[6]`` and the chain check interrupt are set, and the outcome is
+given with each operation below.
+
+March BIST
+----------
+
+One march engine with one comparator is shared by every instance. A program
+of up to eight elements is held in ``MARCH_ELEM`` and ``MARCH_LEN`` and resets
+to March C-. Each element has an address order and up to four operations.
+
+.. list-table:: March element
+   :header-rows: 1
+   :widths: 15 85
+
+   * - bits
+     - field
+   * - 10
+     - order: 0 ascending, 1 descending
+   * - 9:8
+     - index of the last operation (0 to 3)
+   * - 2j+1:2j
+     - operation j: bit 2j is 1 for a write and 0 for a read, bit 2j+1 is 1 for inverted data
+
+The reset program is March C-: ascending w0; ascending r0, w1; ascending r1,
+w0; descending r0, w1; descending r1, w0; ascending r0. A ``MARCH_LEN`` of 0
+runs no element, and values above 8 run eight.
+
+A background gives the data of every word: solid is 0x00000000, and the row
+checkerboard is 0x55555555 on even rows and 0xAAAAAAAA on odd rows. True data
+is the background and inverted data is its complement. A run uses the
+backgrounds enabled in ``BOOT_CTRL``, solid first, each for the whole program.
+With neither enabled, solid is used.
+
+Instances that take part in a pass are served together, address by address,
+over the addresses of the largest taking part. At each address the
+operations of the element are performed in order, each one broadcast with the
+selects of every taking-part instance whose size exceeds the address. After a
+read, the single comparator compares each selected instance's held data with
+the expected data, one instance per cycle, and the next read is issued after
+the last comparison. The order of operations seen by each instance is exactly
+the march. A miscompare sends the instance and its row to the allocator.
+
+Repair
+------
+
+Each instance has a live state, readable in ``LIVE[i]``, and a row.
+
+.. list-table:: Live states
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - state
+     - value
+     - meaning
+   * - NOT_RUN
+     - 0
+     - no result yet
+   * - PASS
+     - 1
+     - no fail in the first pass
+   * - ALLOCATED
+     - 2
+     - one failing row found, spare allocated, not yet re-verified
+   * - REPAIRED
+     - 3
+     - repaired and re-verified
+   * - UNREPAIRABLE
+     - 4
+     - a second failing row, a fail after repair, or a failed chain
+
+A BIST run does the following:
+
+#. Every live state becomes NOT_RUN. The chain is loaded with every enable
+   off, checked and updated, so no repair left from an earlier run or from
+   power-up hides a fault. A chain check failure here makes every instance
+   UNREPAIRABLE and ends the run.
+#. First pass over every instance. The first failing row of an instance is
+   allocated the spare (ALLOCATED with that row). Further fails in that row
+   change nothing. A fail in another row makes the instance UNREPAIRABLE and
+   it leaves the rest of the pass. Instances still NOT_RUN at the end become
+   PASS.
+#. If any instance is ALLOCATED, the chain is loaded with the enable and row
+   of every ALLOCATED instance (others off), checked and updated. A chain check
+   failure makes every ALLOCATED instance UNREPAIRABLE.
+#. The ALLOCATED instances run the whole program again as one group. A clean
+   re-run makes them REPAIRED. Any fail in it, including one in the spare row,
+   makes the failing instance UNREPAIRABLE.
+#. The run completes: the record is written from the live states and rows,
+   and the done interrupt is set, with the unrepairable interrupt if any
+   instance is UNREPAIRABLE.
+
+The repair record ``RECORD[i]`` holds a state and a row per instance. It is
+written from the live state only when a run completes, and firmware or the
+tester may write it while the sequencer does not run.
+
+A reload takes the record as final. If every entry is PASS, REPAIRED or
+UNREPAIRABLE, and the row of every REPAIRED entry is below the instance's
+number of rows, the chain is loaded with the REPAIRED entries enabled,
+checked and updated, the record is copied into the live states, and the done
+interrupt is set. If an entry is invalid, or the chain check fails, nothing is
+copied, no update pulse is given, ``SEQ_STATUS[8]`` is set and a BIST run is
+made instead.
+
+Boot and power sequencing
+-------------------------
+
+The sequencer waits for ``i_wake_req`` high with ``i_pwr_good`` high, then
+makes a BIST run, or a reload when the boot mode in ``BOOT_CTRL`` is 1.
+``o_mem_ready`` rises only when every live state is PASS, REPAIRED or
+UNREPAIRABLE and the march and chain engines are idle, and ``o_wake_ack`` rises
+with it. The wake handshake is four-phase: ``i_wake_req`` rises,
+``o_wake_ack`` rises, ``i_wake_req`` falls, ``o_wake_ack`` falls.
+
+When ``i_wake_req`` falls or ``i_pwr_good`` drops, within 64 cycles of the
+change at the synchronizer input the march, chain and commit engines stop with
+no chain or segment update pulse, every test bus select falls,
+``o_mem_ready`` and ``o_wake_ack`` fall, and unfinished instances (NOT_RUN or
+ALLOCATED) return to NOT_RUN. The record is not written.
+
+A watchdog counts the cycles of a BIST run or reload and expires after
+2^n cycles, with n from ``BOOT_CTRL``. On expiry the same stop is taken,
+unfinished instances become UNREPAIRABLE with their timeout flag set, the
+watchdog interrupt is raised, and ``o_mem_ready`` rises as for a completed
+run. The record is not written.
+
+Writing 1 to the start bit of ``BOOT_CTRL`` while memory is ready starts a
+BIST run. ``o_mem_ready`` falls for its duration and ``o_wake_ack`` stays
+high. The start bit is ignored at any other time.
+
+The boot of 8 instances of 2,048 x 32 bits finishes within 174,032 cycles from
+``i_wake_req`` rising to ``o_mem_ready`` rising, whatever the number of
+repaired instances.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` bits are set by events and cleared by writing 1. Done is set
+when a BIST run or reload completes, unrepairable when a run completes with an
+UNREPAIRABLE instance, watchdog on expiry, chain check on a chain check
+failure, and link error on any error counter increment.
