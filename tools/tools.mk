@@ -1,0 +1,17 @@
+# synthesis, simulation and equivalence tools of this project; every command that names one lives here
+
+POPPY ?= poppy
+GATESYN ?= gatesyn
+
+# second simulator of the regression, next to the open one
+TOOL_SIMS := poppy:tools/sim_poppy.sh
+
+# structural checks of the elaborated design
+define elab_build
+	$(GATESYN) lint --top sbr_top --rules chip --no-latches $(2) -f rtl/sbr_top.f > $(BUILD)/elab/$(1).log 2>&1 || { cat $(BUILD)/elab/$(1).log; exit 1; }
+	@echo "elab $(1): clean"
+endef
+
+tool-check:
+	@command -v $(POPPY) > /dev/null || { echo "missing tool: $(POPPY)"; exit 1; }
+	@command -v $(GATESYN) > /dev/null || { echo "missing tool: $(GATESYN)"; exit 1; }
