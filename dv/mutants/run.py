@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+"""Applies each mutant of the table to a copy of rtl/ and runs its test there; a mutant must fail it."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+
+
+def table_rows(path):
+    lines = path.read_text().splitlines()
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def test_entry(name):
+    for line in (ROOT / "dv/tests/cases/regression.list").read_text().splitlines():
+        fields = line.split("#", 1)[0].split()
+        if fields and fields[0] == name:
+            return fields
+    return None
+
+
+def apply(row, work):
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    for name in ("dv", "tools"):
+        (work / name).symlink_to(ROOT / name)
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return "line gone"
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return ""
+
+
+def run_one(row, driver, build_root, timeout):
+    work = build_root / row["id"]
+    problem = apply(row, work)
+    if problem:
+        return row["id"], "error", problem
+    entry = test_entry(row["test"])
+    if entry is None:
+        return row["id"], "error", f"test {row['test']} not in the test list"
+    name, filelist, top, seed = entry[:4]
+    folder = work / "build" / top
+    built = subprocess.run([str(ROOT / driver), "build", filelist, top, str(folder)], cwd=work,
+                           capture_output=True, text=True)
+    if built.returncode != 0:
+        return row["id"], "error", "mutant does not build"
+    try:
+        result = subprocess.run([str(ROOT / driver), "run", filelist, top, str(folder), seed, f"+test={name}"]
+                                + entry[4:], cwd=work, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "error", f"wall-clock time-out after {timeout} s (no kill)"
+    output = result.stdout + result.stderr
+    (work / "run.log").write_text(output)
+    passed = result.returncode == 0 and re.search(rf"^PASS {re.escape(name)}\b", output, re.M) \
+        and not re.search(r"^FAIL\b", output, re.M)
+    return row["id"], "survived" if passed else "killed", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--enabled", default="dv/mutants/enabled.list")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+    parser.add_argument("--driver", required=True)
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=600)
+    options = parser.parse_args()
+
+    enabled = {line.split()[0] for line in (ROOT / options.enabled).read_text().splitlines()
+               if line.strip() and not line.startswith("#")}
+    waived = {}
+    if (ROOT / options.waivers).exists():
+        for line in (ROOT / options.waivers).read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                key, _, reason = line.partition("\t")
+                waived[key] = reason
+    if len(waived) > 2:
+        print("more than two waived mutants")
+        return 1
+    rows = [row for row in table_rows(ROOT / options.table) if row["file"] in enabled]
+    if not rows:
+        print("no mutant enabled")
+        return 1
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        futures = [pool.submit(run_one, row, options.driver, ROOT / options.build, options.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            ident, outcome, note = future.result()
+            results[ident] = (outcome, note)
+            print(f"{ident} {outcome} {note}".rstrip(), flush=True)
+    bad = 0
+    for row in rows:
+        outcome, note = results[row["id"]]
+        if outcome == "killed":
+            continue
+        if outcome == "survived" and row["id"] in waived:
+            print(f"{row['id']} survived, waived: {waived[row['id']]}")
+            continue
+        bad += 1
+        print(f"{row['id']} {outcome}: {row['file']}:{row['line']} {row['old']} -> {row['new']} ({row['test']}) {note}")
+    killed = sum(1 for outcome, _ in results.values() if outcome == "killed")
+    print(f"mutants: {killed} killed, {bad} not killed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,25 @@
+#!/usr/bin/env bash
+# simulator driver: build FILELIST TOP DIR | run FILELIST TOP DIR SEED PLUSARGS..
+set -euo pipefail
+mode=$1
+filelist=$2
+top=$3
+dir=$4
+shift 4
+case "$mode" in
+  build)
+    mkdir -p "$dir"
+    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique \
+      -j "${JOBS:-2}" -f "$filelist" --top-module "$top" -Mdir "$dir" -o "V$top" \
+      ${VERILATOR_EXTRA:-} > "$dir/build.log" 2>&1 || { tail -50 "$dir/build.log"; exit 1; }
+    ;;
+  run)
+    seed=$1
+    shift
+    exec "$dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" "$@"
+    ;;
+  *)
+    echo "usage: $0 build|run FILELIST TOP DIR [SEED PLUSARGS..]" >&2
+    exit 2
+    ;;
+esac
