@@ -1,0 +1,6 @@
+rtl/sbr_pkg.sv
+rtl/sbr_iae_cmd.sv
+rtl/sbr_iae_resp.sv
+rtl/sbr_regs.sv
+rtl/sbr_apb.sv
+dv/unit/engine/tb_engine.sv

@@ -1,0 +1,1371 @@
+module tb_engine
+  import sbr_pkg::*;
+#(
+    parameter logic [3:0] HUB_ID = 4'h9,
+    parameter int unsigned NUM_MEMS = 8,
+    parameter int unsigned NUM_SEGS = 32,
+    parameter int unsigned ADDR_W = 11,
+    parameter int unsigned MEM_COL_BITS = 2
+);
+
+  localparam int unsigned ROW_W = ADDR_W - MEM_COL_BITS;
+  localparam int unsigned RSP_WORDS = 2;
+  localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
+  localparam int unsigned RANDOM_PACKETS = 4000;
+
+  localparam int unsigned RES_OK = 0;
+  localparam int unsigned RES_BAD_ADDR = 1;
+  localparam int unsigned RES_REFUSED = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  // command stream
+  flit_t cmd_flit;
+  logic cmd_valid;
+  logic cmd_ready;
+  logic cmd_no_route;
+
+  // response stream
+  flit_t rsp_flit;
+  logic rsp_valid;
+  logic rsp_ready;
+
+  // apb
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  // between the units
+  logic pkt_req;
+  logic pkt_write;
+  reg_addr_t pkt_addr;
+  logic [31:0] pkt_wdata;
+  logic pkt_done;
+  logic [31:0] pkt_rdata;
+  rsp_code_e pkt_status;
+  logic apb_req;
+  logic apb_write;
+  reg_addr_t apb_addr;
+  logic [31:0] apb_wdata;
+  logic apb_done;
+  logic [31:0] apb_rdata;
+  logic apb_error;
+  seq_t seq_expected;
+  logic seq_replay_valid;
+  logic req_valid;
+  logic req_ready;
+  logic req_words_ready;
+  rsp_code_e req_code;
+  logic [LEN_W-1:0] req_length;
+  seq_t req_seq;
+  logic [ARG_W-1:0] req_detail;
+  logic [RSP_WORDS-1:0][FLIT_W-1:0] req_words;
+
+  // hardware side of the register file
+  link_state_t up_state;
+  link_state_t dn_state;
+  link_counters_t up_counters;
+  link_counters_t dn_counters;
+  logic link_event;
+  logic [IRQ_W-1:0] irq_events;
+  logic seq_running;
+  logic [15:0] seq_status;
+  logic [NUM_MEMS-1:0][2:0] live_state;
+  logic [NUM_MEMS-1:0] live_timeout;
+  logic [NUM_MEMS-1:0][15:0] live_row;
+  logic record_load;
+  logic [NUM_MEMS-1:0][2:0] record_state_in;
+  logic [NUM_MEMS-1:0][15:0] record_row_in;
+
+  logic up_stop_req;
+  logic dn_stop_req;
+  logic counters_clear;
+  logic boot_reload;
+  logic start_run;
+  logic bg_solid;
+  logic bg_checker;
+  logic [BOOT_WDOG_W-1:0] wdog_exp;
+  logic [3:0] march_len;
+  march_elem_t [MARCH_MAX_ELEMS-1:0] march;
+  logic [NUM_MEMS-1:0][2:0] record_state;
+  logic [NUM_MEMS-1:0][15:0] record_row;
+  logic irq;
+
+  sbr_iae_cmd #(
+      .RSP_WORDS(RSP_WORDS)
+  ) u_cmd (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cmd_flit        (cmd_flit),
+      .i_cmd_valid       (cmd_valid),
+      .o_cmd_ready       (cmd_ready),
+      .i_cmd_no_route    (cmd_no_route),
+      .o_pkt_req         (pkt_req),
+      .o_pkt_write       (pkt_write),
+      .o_pkt_addr        (pkt_addr),
+      .o_pkt_wdata       (pkt_wdata),
+      .i_pkt_done        (pkt_done),
+      .i_pkt_rdata       (pkt_rdata),
+      .i_pkt_status      (pkt_status),
+      .o_seq_expected    (seq_expected),
+      .o_seq_replay_valid(seq_replay_valid),
+      .o_rsp_valid       (req_valid),
+      .i_rsp_ready       (req_ready),
+      .i_rsp_words_ready (req_words_ready),
+      .o_rsp_code        (req_code),
+      .o_rsp_length      (req_length),
+      .o_rsp_seq         (req_seq),
+      .o_rsp_detail      (req_detail),
+      .o_rsp_words       (req_words)
+  );
+
+  sbr_iae_resp #(
+      .HUB_ID   (HUB_ID),
+      .RSP_WORDS(RSP_WORDS)
+  ) u_resp (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_rsp_valid      (req_valid),
+      .o_rsp_ready      (req_ready),
+      .o_rsp_words_ready(req_words_ready),
+      .i_rsp_code       (req_code),
+      .i_rsp_length     (req_length),
+      .i_rsp_seq        (req_seq),
+      .i_rsp_detail     (req_detail),
+      .i_rsp_words      (req_words),
+      .o_local_flit     (rsp_flit),
+      .o_local_valid    (rsp_valid),
+      .i_local_ready    (rsp_ready)
+  );
+
+  sbr_regs #(
+      .HUB_ID      (HUB_ID),
+      .NUM_MEMS    (NUM_MEMS),
+      .NUM_SEGS    (NUM_SEGS),
+      .ADDR_W      (ADDR_W),
+      .MEM_COL_BITS(MEM_COL_BITS)
+  ) u_regs (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_pkt_req         (pkt_req),
+      .i_pkt_write       (pkt_write),
+      .i_pkt_addr        (pkt_addr),
+      .i_pkt_wdata       (pkt_wdata),
+      .o_pkt_done        (pkt_done),
+      .o_pkt_rdata       (pkt_rdata),
+      .o_pkt_status      (pkt_status),
+      .i_apb_req         (apb_req),
+      .i_apb_write       (apb_write),
+      .i_apb_addr        (apb_addr),
+      .i_apb_wdata       (apb_wdata),
+      .o_apb_done        (apb_done),
+      .o_apb_rdata       (apb_rdata),
+      .o_apb_error       (apb_error),
+      .i_up_state        (up_state),
+      .i_dn_state        (dn_state),
+      .i_up_counters     (up_counters),
+      .i_dn_counters     (dn_counters),
+      .i_link_event      (link_event),
+      .i_seq_expected    (seq_expected),
+      .i_seq_replay_valid(seq_replay_valid),
+      .i_irq_events      (irq_events),
+      .i_seq_running     (seq_running),
+      .i_seq_status      (seq_status),
+      .i_live_state      (live_state),
+      .i_live_timeout    (live_timeout),
+      .i_live_row        (live_row),
+      .o_up_stop_req     (up_stop_req),
+      .o_dn_stop_req     (dn_stop_req),
+      .o_counters_clear  (counters_clear),
+      .o_boot_reload     (boot_reload),
+      .o_start_run       (start_run),
+      .o_bg_solid        (bg_solid),
+      .o_bg_checker      (bg_checker),
+      .o_wdog_exp        (wdog_exp),
+      .o_march_len       (march_len),
+      .o_march           (march),
+      .o_record_state    (record_state),
+      .o_record_row      (record_row),
+      .i_record_load     (record_load),
+      .i_record_state    (record_state_in),
+      .i_record_row      (record_row_in),
+      .o_irq             (irq)
+  );
+
+  sbr_apb u_apb (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_psel   (psel),
+      .i_penable(penable),
+      .i_pwrite (pwrite),
+      .i_paddr  (paddr),
+      .i_pwdata (pwdata),
+      .o_prdata (prdata),
+      .o_pready (pready),
+      .o_pslverr(pslverr),
+      .o_req    (apb_req),
+      .o_write  (apb_write),
+      .o_addr   (apb_addr),
+      .o_wdata  (apb_wdata),
+      .i_done   (apb_done),
+      .i_rdata  (apb_rdata),
+      .i_error  (apb_error)
+  );
+
+  // error reporting; the first error ends the test
+  bit reported = 0;
+  bit trace = 0;
+
+  function automatic void fail(string msg);
+    $display("%0t: %s", $time, msg);
+    if (!reported) $display("FAIL tb_engine: %s", msg);
+    reported = 1;
+    $fatal(1, "%s", msg);
+  endfunction
+
+  final begin
+    if (!reported) $display("FAIL tb_engine: stopped at %0t by an assertion", $time);
+  end
+
+  function automatic void progress(string name);
+    $display("%0t: %s", $time, name);
+  endfunction
+
+  // cycle watchdog
+  int unsigned cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      fail($sformatf("watchdog after %0d cycles", cycle));
+    end
+  end
+
+  // register map model
+
+  logic m_up_stop;
+  logic m_dn_stop;
+  logic m_clear;
+  logic m_start;
+  logic [IRQ_W-1:0] m_irq_status;
+  logic [IRQ_W-1:0] m_irq_enable;
+  logic m_boot_mode;
+  logic m_bg_solid;
+  logic m_bg_checker;
+  logic [4:0] m_wdog;
+  logic [3:0] m_march_len;
+  logic [10:0] m_march[MARCH_MAX_ELEMS];
+  logic [2:0] m_rec_state[NUM_MEMS];
+  logic [ROW_W-1:0] m_rec_row[NUM_MEMS];
+
+  typedef struct {
+    bit write;
+    reg_addr_t addr;
+    logic [31:0] wdata;
+    logic [31:0] rdata;
+    int unsigned result;
+  } access_t;
+
+  access_t pkt_acc_q[$];
+  access_t apb_pred_q[$];
+  bit pkt_pending;
+  bit apb_pending;
+  access_t pkt_last;
+  access_t apb_last;
+  int unsigned collisions = 0;
+  int unsigned apb_grants = 0;
+  int unsigned w1c_event_hits = 0;
+
+  function automatic logic [31:0] id_value();
+    return {16'h5b15, 8'h01, 4'h0, HUB_ID};
+  endfunction
+
+  function automatic logic [31:0] param_value();
+    logic [31:0] v = '0;
+    v[4:0]   = 5'(NUM_MEMS);
+    v[12:8]  = 5'(ADDR_W);
+    v[18:16] = 3'(MEM_COL_BITS);
+    v[30:24] = 7'(NUM_SEGS);
+    return v;
+  endfunction
+
+  function automatic void model_reset();
+    m_up_stop = 0;
+    m_dn_stop = 0;
+    m_clear = 0;
+    m_start = 0;
+    m_irq_status = '0;
+    m_irq_enable = '0;
+    m_boot_mode = 0;
+    m_bg_solid = 1;
+    m_bg_checker = 0;
+    m_wdog = 5'd20;
+    m_march_len = 4'd6;
+    // march c-: up(w0) up(r0,w1) up(r1,w0) down(r0,w1) down(r1,w0) up(r0)
+    // element = {down, last_op[1:0], op3..op0}, op = {invert, write}
+    m_march[0] = {1'b0, 2'd0, 2'b00, 2'b00, 2'b00, 2'b01};
+    m_march[1] = {1'b0, 2'd1, 2'b00, 2'b00, 2'b11, 2'b00};
+    m_march[2] = {1'b0, 2'd1, 2'b00, 2'b00, 2'b01, 2'b10};
+    m_march[3] = {1'b1, 2'd1, 2'b00, 2'b00, 2'b11, 2'b00};
+    m_march[4] = {1'b1, 2'd1, 2'b00, 2'b00, 2'b01, 2'b10};
+    m_march[5] = {1'b0, 2'd0, 2'b00, 2'b00, 2'b00, 2'b00};
+    m_march[6] = '0;
+    m_march[7] = '0;
+    for (int i = 0; i < NUM_MEMS; i++) begin
+      m_rec_state[i] = '0;
+      m_rec_row[i]   = '0;
+    end
+  endfunction
+
+  // register map lookup from the interface description
+  function automatic void model_lookup(input reg_addr_t addr, output bit mapped,
+                                       output bit writable, output logic [31:0] value);
+    int unsigned a = addr;
+    mapped = 1;
+    writable = 0;
+    value = '0;
+    if (a == 'h000) value = id_value();
+    else if (a == 'h001) value = param_value();
+    else if (a == 'h004) begin
+      writable = 1;
+      value[0] = m_up_stop;
+      value[1] = m_dn_stop;
+    end else if (a == 'h005) begin
+      value[0] = up_state.rx_locked;
+      value[1] = up_state.tx_up;
+      value[4:2] = up_state.credits;
+      value[8] = dn_state.rx_locked;
+      value[9] = dn_state.tx_up;
+      value[12:10] = dn_state.credits;
+    end else if (a == 'h006) begin
+      value[7:0]   = up_counters.crc_errors;
+      value[15:8]  = up_counters.stomped;
+      value[23:16] = up_counters.frame_errors;
+    end else if (a == 'h007) begin
+      value[7:0]   = dn_counters.crc_errors;
+      value[15:8]  = dn_counters.stomped;
+      value[23:16] = dn_counters.frame_errors;
+    end else if (a == 'h008) begin
+      value[7:0] = seq_expected;
+      value[8]   = seq_replay_valid;
+    end else if (a == 'h00c) begin
+      writable   = 1;
+      value[4:0] = m_irq_status;
+    end else if (a == 'h00d) begin
+      writable   = 1;
+      value[4:0] = m_irq_enable;
+    end else if (a == 'h010) begin
+      writable = 1;
+      value[0] = m_boot_mode;
+      value[4] = m_bg_solid;
+      value[5] = m_bg_checker;
+      value[12:8] = m_wdog;
+    end else if (a == 'h011) value[15:0] = seq_status;
+    else if (a == 'h012) begin
+      writable   = 1;
+      value[3:0] = m_march_len;
+    end else if (a >= 'h018 && a < 'h020) begin
+      writable = 1;
+      value[10:0] = m_march[a-'h018];
+    end else if (a >= 'h020 && a < 'h020 + NUM_MEMS) begin
+      value[2:0] = live_state[a-'h020];
+      value[4] = live_timeout[a-'h020];
+      value[31:16] = live_row[a-'h020];
+    end else if (a >= 'h030 && a < 'h030 + NUM_MEMS) begin
+      writable = 1;
+      value[2:0] = m_rec_state[a-'h030];
+      value[31:16] = 16'(m_rec_row[a-'h030]);
+    end else mapped = 0;
+  endfunction
+
+  function automatic access_t model_access(bit write, reg_addr_t addr, logic [31:0] wdata);
+    access_t acc;
+    bit mapped;
+    bit writable;
+    logic [31:0] value;
+    model_lookup(addr, mapped, writable, value);
+    acc.write = write;
+    acc.addr  = addr;
+    acc.wdata = wdata;
+    acc.rdata = '0;
+    if (!write) begin
+      acc.result = mapped ? RES_OK : RES_BAD_ADDR;
+      acc.rdata  = mapped ? value : '0;
+    end else if (!writable) acc.result = RES_BAD_ADDR;
+    // boot control, march program and record are frozen while the sequencer runs
+    else if ((addr >= 'h030 || addr == 'h010 || addr == 'h012 || (addr >= 'h018 && addr <= 'h01f))
+             && (seq_running || record_load)) acc.result = RES_REFUSED;
+    else acc.result = RES_OK;
+    return acc;
+  endfunction
+
+  function automatic rsp_code_e result_code(int unsigned result);
+    case (result)
+      RES_OK: return RSP_OK;
+      RES_BAD_ADDR: return RSP_BAD_ADDR;
+      default: return RSP_REFUSED;
+    endcase
+  endfunction
+
+  // cycle model of the register file, checked at every clock edge
+  always @(posedge clk) begin
+    access_t acc;
+    bit access_apb;
+    logic [IRQ_W-1:0] w1c;
+    logic next_clear;
+    logic next_start;
+    if (!rst_n) begin
+      model_reset();
+      pkt_pending = 0;
+      apb_pending = 0;
+      pkt_acc_q.delete();
+      apb_pred_q.delete();
+    end else begin
+      // results of the previous cycle
+      if (pkt_done !== pkt_pending)
+        fail($sformatf("pkt done %0b, expected %0b", pkt_done, pkt_pending));
+      if (apb_done !== apb_pending)
+        fail($sformatf("apb done %0b, expected %0b", apb_done, apb_pending));
+      if (pkt_pending) begin
+        if (pkt_rdata !== pkt_last.rdata || pkt_status !== result_code(pkt_last.result))
+          fail($sformatf(
+               "pkt access %03h: data %08h status %0d, expected %08h %0d",
+               pkt_last.addr,
+               pkt_rdata,
+               pkt_status,
+               pkt_last.rdata,
+               result_code(
+                   pkt_last.result
+               )
+               ));
+      end
+      if (apb_pending) begin
+        if (apb_rdata !== apb_last.rdata || apb_error !== (apb_last.result != RES_OK))
+          fail($sformatf(
+               "apb access %03h: data %08h error %0b, expected %08h %0d",
+               apb_last.addr,
+               apb_rdata,
+               apb_error,
+               apb_last.rdata,
+               apb_last.result
+               ));
+      end
+
+      // outputs against the model state
+      if (up_stop_req !== m_up_stop || dn_stop_req !== m_dn_stop) fail("stop request mismatch");
+      if (counters_clear !== m_clear) fail("counter clear pulse mismatch");
+      if (start_run !== m_start) fail("start run pulse mismatch");
+      if (boot_reload !== m_boot_mode || bg_solid !== m_bg_solid || bg_checker !== m_bg_checker
+          || wdog_exp !== m_wdog)
+        fail("boot control outputs mismatch");
+      if (march_len !== m_march_len) fail("march length mismatch");
+      for (int e = 0; e < MARCH_MAX_ELEMS; e++)
+      if (march[e] !== m_march[e])
+        fail($sformatf("march element %0d is %03h, expected %03h", e, march[e], m_march[e]));
+      for (int i = 0; i < NUM_MEMS; i++)
+      if (record_state[i] !== m_rec_state[i] || record_row[i] !== 16'(m_rec_row[i]))
+        fail($sformatf("record %0d mismatch", i));
+      if (irq !== |(m_irq_status & m_irq_enable)) fail("irq mismatch");
+
+      // this cycle's access, packet side first
+      pkt_pending = 0;
+      apb_pending = 0;
+      access_apb  = apb_req && !pkt_req;
+      if (apb_req && pkt_req) collisions++;
+      w1c = '0;
+      next_clear = 0;
+      next_start = 0;
+      if (pkt_req || apb_req) begin
+        if (pkt_req) acc = model_access(pkt_write, pkt_addr, pkt_wdata);
+        else acc = model_access(apb_write, apb_addr, apb_wdata);
+        if (trace)
+          $display("%0t: access pkt %0b write %0b addr %03h", $time, pkt_req, acc.write, acc.addr);
+        if (pkt_req) begin
+          pkt_pending = 1;
+          pkt_last = acc;
+          pkt_acc_q.push_back(acc);
+        end else begin
+          apb_pending = 1;
+          apb_last = acc;
+          apb_pred_q.push_back(acc);
+          apb_grants++;
+        end
+        if (acc.write && acc.result == RES_OK) begin
+          int unsigned a;
+          a = acc.addr;
+          if (a == 'h004) begin
+            m_up_stop  = acc.wdata[0];
+            m_dn_stop  = acc.wdata[1];
+            next_clear = acc.wdata[8];
+          end else if (a == 'h00c) w1c = acc.wdata[4:0];
+          else if (a == 'h00d) m_irq_enable = acc.wdata[4:0];
+          else if (a == 'h010) begin
+            m_boot_mode = acc.wdata[0];
+            next_start = acc.wdata[1];
+            m_bg_solid = acc.wdata[4];
+            m_bg_checker = acc.wdata[5];
+            m_wdog = acc.wdata[12:8];
+          end else if (a == 'h012) m_march_len = acc.wdata[3:0];
+          else if (a >= 'h018 && a < 'h020) m_march[a-'h018] = acc.wdata[10:0];
+          else if (a >= 'h030) begin
+            m_rec_state[a-'h030] = acc.wdata[2:0];
+            m_rec_row[a-'h030]   = acc.wdata[16+:ROW_W];
+          end
+        end
+      end
+      if ((w1c & (irq_events | (IRQ_W'(link_event) << IRQ_LINK))) != 0) w1c_event_hits++;
+      m_irq_status = (m_irq_status & ~w1c) | irq_events | (IRQ_W'(link_event) << IRQ_LINK);
+      if (record_load) begin
+        for (int i = 0; i < NUM_MEMS; i++) begin
+          m_rec_state[i] = record_state_in[i];
+          m_rec_row[i]   = record_row_in[i][ROW_W-1:0];
+        end
+      end
+      m_clear = next_clear;
+      m_start = next_start;
+    end
+  end
+
+  // engine model: sequence rule and responses in command order
+
+  typedef struct {
+    cmd_hdr_t hdr;
+    logic [31:0] words[MAX_PAYLOAD];
+    int unsigned body;
+    bit end_bad;
+    bit no_route;
+    bit lone;
+  } command_t;
+
+  typedef struct {
+    rsp_hdr_t hdr;
+    logic [31:0] words[MAX_PAYLOAD];
+    int unsigned body;
+  } response_t;
+
+  command_t cmd_q[$];
+  seq_t e_expected;
+  bit e_replay_valid;
+  rsp_code_e e_cached;
+  int unsigned responses = 0;
+  int unsigned dropped = 0;
+  int unsigned code_count[16];
+  response_t last_response;
+
+  function automatic void engine_reset();
+    e_expected = '0;
+    e_replay_valid = 0;
+    e_cached = RSP_OK;
+    cmd_q.delete();
+  endfunction
+
+  function automatic bit pop_access(output access_t acc, input bit write, input reg_addr_t addr,
+                                    input string what);
+    if (pkt_acc_q.size() == 0) begin
+      fail($sformatf("%s: no register access seen", what));
+      return 0;
+    end
+    acc = pkt_acc_q.pop_front();
+    if (acc.write !== write || acc.addr !== addr) begin
+      fail($sformatf(
+           "%s: access %0b %03h, expected %0b %03h", what, acc.write, acc.addr, write, addr));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic response_t predict(command_t c);
+    response_t r;
+    access_t   acc;
+    r.hdr  = '{hub_id: HUB_ID, code: RSP_OK, length: 0, seq: c.hdr.seq, detail: 0};
+    r.body = 0;
+    if (c.no_route) begin
+      r.hdr.code   = RSP_NO_ROUTE;
+      r.hdr.detail = ARG_W'(c.hdr.hop);
+      return r;
+    end
+    case (c.hdr.opcode)
+      4'd0: begin
+        if (c.hdr.length != 0) r.hdr.code = RSP_BAD_LEN;
+        else begin
+          void'(pop_access(acc, 0, 'h000, "ping id"));
+          void'(pop_access(acc, 0, 'h001, "ping param"));
+          r.hdr.length = 2;
+          r.body = 2;
+          r.words[0] = id_value();
+          r.words[1] = param_value();
+        end
+      end
+      4'd1: begin
+        if (c.hdr.length != 0) r.hdr.code = RSP_BAD_LEN;
+        else if (c.hdr.arg[11:10] != 0) r.hdr.code = RSP_BAD_ADDR;
+        else if (pop_access(acc, 0, c.hdr.arg[9:0], "reg read")) begin
+          r.hdr.code = result_code(acc.result);
+          if (acc.result == RES_OK) begin
+            r.hdr.length = 1;
+            r.body = 1;
+            r.words[0] = acc.rdata;
+            if (c.hdr.arg[9:0] == 'h008) r.words[0] = {23'd0, e_replay_valid, e_expected};
+          end
+        end
+      end
+      4'd2: begin
+        if (c.hdr.length != 1) r.hdr.code = RSP_BAD_LEN;
+        else if (c.hdr.seq == e_expected) begin
+          if (c.hdr.arg[11:10] != 0) r.hdr.code = RSP_BAD_ADDR;
+          else if (pop_access(acc, 1, c.hdr.arg[9:0], "reg write")) begin
+            if (acc.wdata !== c.words[0]) fail("reg write data differs from the payload");
+            r.hdr.code = result_code(acc.result);
+          end
+          e_expected++;
+          e_replay_valid = 1;
+          e_cached = rsp_code_e'(r.hdr.code);
+        end else if (e_replay_valid && c.hdr.seq == seq_t'(e_expected - 1)) begin
+          r.hdr.code = e_cached;
+        end else begin
+          r.hdr.code   = RSP_SEQ_ERR;
+          r.hdr.detail = ARG_W'(e_expected);
+        end
+      end
+      default: r.hdr.code = RSP_BAD_OPCODE;
+    endcase
+    return r;
+  endfunction
+
+  // response monitor
+  response_t got;
+  bit in_response = 0;
+
+  function automatic void check_response(response_t g);
+    command_t  c;
+    response_t r;
+    while (cmd_q.size() > 0 && (cmd_q[0].end_bad || cmd_q[0].lone)) begin
+      void'(cmd_q.pop_front());
+      dropped++;
+    end
+    if (cmd_q.size() == 0) begin
+      fail($sformatf("response %08h without a command", g.hdr));
+      return;
+    end
+    c = cmd_q.pop_front();
+    if (trace)
+      $display(
+          "%0t: predict %08h nr %0b body %0d got %08h", $time, c.hdr, c.no_route, c.body, g.hdr
+      );
+    r = predict(c);
+    if (trace)
+      $display(
+          "%0t: cmd %08h nr %0b -> %08h, expected %08h", $time, c.hdr, c.no_route, g.hdr, r.hdr
+      );
+    responses++;
+    code_count[r.hdr.code]++;
+    last_response = g;
+    if (g.hdr !== r.hdr || g.body != r.body) begin
+      fail($sformatf(
+           "command %08h: response %08h body %0d, expected %08h body %0d",
+           c.hdr,
+           g.hdr,
+           g.body,
+           r.hdr,
+           r.body
+           ));
+      return;
+    end
+    for (int i = 0; i < r.body; i++)
+    if (g.words[i] !== r.words[i])
+      fail($sformatf(
+           "command %08h: word %0d is %08h, expected %08h", c.hdr, i, g.words[i], r.words[i]));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      in_response = 0;
+    end else if (rsp_valid && rsp_ready) begin
+      case (rsp_flit.kind)
+        KIND_HEAD: begin
+          if (in_response) fail("response header inside a response");
+          in_response = 1;
+          got.hdr = rsp_flit.data;
+          got.body = 0;
+        end
+        KIND_BODY: begin
+          if (!in_response) fail("response body outside a response");
+          else if (got.body >= MAX_PAYLOAD) fail("response too long");
+          else begin
+            got.words[got.body] = rsp_flit.data;
+            got.body++;
+          end
+        end
+        KIND_END_GOOD: begin
+          if (!in_response) fail("response end outside a response");
+          else begin
+            if (got.hdr.length != got.body) fail("response length field differs from its body");
+            check_response(got);
+          end
+          in_response = 0;
+        end
+        default: fail("response ends bad");
+      endcase
+    end
+  end
+
+  // stimulus
+
+  int unsigned cmd_gap_max = 0;
+  int unsigned rsp_ready_pct = 100;
+  bit hw_noise = 0;
+  bit stop_traffic = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) rsp_ready <= 1'b1;
+    else rsp_ready <= ($urandom_range(99) < rsp_ready_pct);
+  end
+
+  // hardware inputs
+  task automatic hw_idle();
+    link_event  <= 0;
+    irq_events  <= '0;
+    record_load <= 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (hw_noise) begin
+      link_event  <= ($urandom_range(99) < 2);
+      irq_events  <= ($urandom_range(99) < 3) ? IRQ_W'($urandom) : '0;
+      record_load <= ($urandom_range(199) == 0);
+      if ($urandom_range(99) == 0) seq_running <= !seq_running;
+      if ($urandom_range(49) == 0) begin
+        up_state <= link_state_t'($urandom);
+        dn_state <= link_state_t'($urandom);
+        up_counters <= link_counters_t'($urandom);
+        dn_counters <= link_counters_t'($urandom);
+        seq_status <= 16'($urandom);
+      end
+      if ($urandom_range(49) == 0) begin
+        for (int i = 0; i < NUM_MEMS; i++) begin
+          live_state[i] <= 3'($urandom);
+          live_timeout[i] <= 1'($urandom);
+          live_row[i] <= 16'($urandom);
+          record_state_in[i] <= 3'($urandom);
+          record_row_in[i] <= 16'($urandom);
+        end
+      end
+    end
+  end
+
+  // command driver: one process owns the stream, fed by a flit queue. A
+  // reset empties the queue, so the packet in progress is abandoned.
+  typedef struct {
+    flit_t flit;
+    logic no_route;
+    bit last;
+    command_t command;
+  } tx_t;
+
+  tx_t tx_q[$];
+  int unsigned gap_left = 0;
+
+  always @(posedge clk) begin
+    tx_t done;
+    if (!rst_n) begin
+      cmd_valid <= tx_q.size() > 0;
+      if (tx_q.size() > 0) begin
+        cmd_flit <= tx_q[0].flit;
+        cmd_no_route <= tx_q[0].no_route;
+      end
+    end else if (!cmd_valid || cmd_ready) begin
+      if (cmd_valid) begin
+        done = tx_q.pop_front();
+        if (trace) $display("%0t: flit %09h accepted", $time, done.flit);
+        if (done.last) cmd_q.push_back(done.command);
+      end
+      if (tx_q.size() > 0 && gap_left == 0) begin
+        cmd_flit <= tx_q[0].flit;
+        cmd_no_route <= tx_q[0].no_route;
+        cmd_valid <= 1'b1;
+        gap_left = $urandom_range(cmd_gap_max);
+      end else begin
+        cmd_valid <= 1'b0;
+        if (gap_left > 0) gap_left--;
+      end
+    end
+  end
+
+  task automatic queue_packet(command_t c);
+    tx_t t;
+    t.no_route = c.no_route;
+    t.command = c;
+    t.last = 0;
+    if (!c.lone) begin
+      t.flit = '{data: c.hdr, kind: KIND_HEAD};
+      tx_q.push_back(t);
+      for (int i = 0; i < c.body; i++) begin
+        t.flit = '{data: c.words[i], kind: KIND_BODY};
+        tx_q.push_back(t);
+      end
+    end
+    t.flit = '{data: '0, kind: c.end_bad ? KIND_END_BAD : KIND_END_GOOD};
+    t.last = 1;
+    tx_q.push_back(t);
+  endtask
+
+  task automatic send(command_t c);
+    while (tx_q.size() > 2 * MAX_PACKET_FLITS) @(posedge clk);
+    queue_packet(c);
+  endtask
+
+  function automatic command_t make_cmd(logic [3:0] opcode, logic [3:0] length, seq_t seq,
+                                        logic [11:0] arg, logic [31:0] word0 = 32'h0);
+    command_t c;
+    c.hdr  = '{hop: 4'd0, opcode: opcode, length: length, seq: seq, arg: arg};
+    c.body = length;
+    for (int i = 0; i < MAX_PAYLOAD; i++) c.words[i] = 32'($urandom);
+    c.words[0] = word0;
+    c.end_bad = 0;
+    c.no_route = 0;
+    c.lone = 0;
+    return c;
+  endfunction
+
+  task automatic cmd(logic [3:0] opcode, logic [3:0] length, seq_t seq, logic [11:0] arg,
+                     logic [31:0] word0 = 32'h0);
+    send(make_cmd(opcode, length, seq, arg, word0));
+  endtask
+
+  task automatic reg_write(reg_addr_t addr, logic [31:0] data);
+    cmd(OP_REG_WRITE, 1, seq_expected, {2'b00, addr}, data);
+  endtask
+
+  // waits until every command sent has its response
+  task automatic drain();
+    int unsigned n = 0;
+    while (n < 5000 && (tx_q.size() > 0 || cmd_q.size() > 0 || in_response || !cmd_ready || rsp_valid)) begin
+      @(posedge clk);
+      if (cmd_q.size() > 0 && (cmd_q[0].end_bad || cmd_q[0].lone) && !rsp_valid && cmd_ready
+          && !req_valid)
+        begin
+        void'(cmd_q.pop_front());
+        dropped++;
+      end
+      n++;
+    end
+    if (n >= 5000) fail("responses did not drain");
+    repeat (2) @(posedge clk);
+  endtask
+
+  function automatic void expect_last(rsp_code_e code, logic [11:0] detail = 0);
+    if (last_response.hdr.code != code || last_response.hdr.detail != detail)
+      fail($sformatf(
+           "directed: last response %08h, expected code %0d detail %03h",
+           last_response.hdr,
+           code,
+           detail
+           ));
+  endfunction
+
+  // apb master
+  task automatic apb_setup(bit write, reg_addr_t addr, logic [31:0] data);
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= write;
+    paddr <= {addr, 2'($urandom)};
+    pwdata <= data;
+  endtask
+
+  task automatic apb_finish(output logic [31:0] rdata, output bit err);
+    access_t pred;
+    penable <= 1'b1;
+    do begin
+      @(posedge clk);
+    end while (!pready);
+    rdata = prdata;
+    err   = pslverr;
+    psel <= 1'b0;
+    penable <= 1'b0;
+    if (apb_pred_q.size() == 0) fail("apb transfer ended without a grant");
+    else begin
+      pred = apb_pred_q.pop_front();
+      if (rdata !== pred.rdata || err !== (pred.result != RES_OK))
+        fail($sformatf(
+             "apb %0b %03h: prdata %08h pslverr %0b, expected %08h %0b",
+             pred.write,
+             pred.addr,
+             rdata,
+             err,
+             pred.rdata,
+             pred.result != RES_OK
+             ));
+    end
+  endtask
+
+  task automatic apb(bit write, reg_addr_t addr, logic [31:0] data, output logic [31:0] rdata,
+                     output bit err);
+    @(posedge clk);
+    apb_setup(write, addr, data);
+    @(posedge clk);
+    apb_finish(rdata, err);
+  endtask
+
+  task automatic apb_read_reg(reg_addr_t addr, output logic [31:0] rdata);
+    bit err;
+    apb(0, addr, 0, rdata, err);
+  endtask
+
+  task automatic apb_write_reg(reg_addr_t addr, logic [31:0] data);
+    logic [31:0] rdata;
+    bit err;
+    apb(1, addr, data, rdata, err);
+  endtask
+
+  function automatic reg_addr_t random_addr();
+    int unsigned pick = $urandom_range(99);
+    if (pick < 10) return reg_addr_t'($urandom_range(63));
+    if (pick < 12) return reg_addr_t'($urandom);
+    if (pick < 30) return reg_addr_t'('h018 + $urandom_range(7));
+    if (pick < 45) return reg_addr_t'('h030 + $urandom_range(NUM_MEMS - 1));
+    if (pick < 55) return reg_addr_t'('h020 + $urandom_range(NUM_MEMS));
+    if (pick < 65) return 'h00c;
+    if (pick < 72) return 'h00d;
+    if (pick < 78) return 'h004;
+    if (pick < 84) return 'h010;
+    if (pick < 88) return 'h012;
+    case ($urandom_range(
+        5
+    ))
+      0: return 'h000;
+      1: return 'h001;
+      2: return 'h005;
+      3: return 'h006;
+      4: return 'h008;
+      default: return 'h011;
+    endcase
+  endfunction
+
+  task automatic apb_background();
+    logic [31:0] rdata;
+    bit err;
+    while (!stop_traffic) begin
+      repeat ($urandom_range(6)) @(posedge clk);
+      apb($urandom_range(1), random_addr(), $urandom, rdata, err);
+    end
+  endtask
+
+  function automatic command_t random_cmd();
+    command_t c;
+    int unsigned pick = $urandom_range(99);
+    logic [3:0] opcode;
+    logic [3:0] length;
+    seq_t seq;
+    logic [11:0] arg;
+    if (pick < 20) opcode = OP_PING;
+    else if (pick < 50) opcode = OP_REG_READ;
+    else if (pick < 88) opcode = OP_REG_WRITE;
+    else opcode = 4'($urandom_range(3, 15));
+    case (opcode)
+      OP_PING, OP_REG_READ, OP_SHIFT_READ: length = 0;
+      OP_SHIFT_LOAD: length = 8;
+      default: length = 1;
+    endcase
+    if ($urandom_range(19) == 0) length = 4'($urandom_range(8));
+    pick = $urandom_range(99);
+    if (pick < 70) seq = seq_expected;
+    else if (pick < 85) seq = seq_expected - 1;
+    else seq = seq_t'($urandom);
+    arg = {2'b00, random_addr()};
+    if ($urandom_range(29) == 0) arg[11:10] = 2'($urandom_range(1, 3));
+    c = make_cmd(opcode, length, seq, arg, $urandom);
+    if ($urandom_range(19) == 0) begin
+      c.no_route = 1;
+      c.hdr.hop  = 4'($urandom_range(1, 15));
+    end
+    if ($urandom_range(14) == 0) c.end_bad = 1;
+    if ($urandom_range(49) == 0) c.lone = 1;
+    return c;
+  endfunction
+
+  // reset changes at a falling edge, away from the driver and the models
+  task automatic reset_begin();
+    @(negedge clk);
+    rst_n = 1'b0;
+    tx_q.delete();
+    engine_reset();
+  endtask
+
+  task automatic reset_hub(int unsigned cycles = 3);
+    reset_begin();
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // directed cases
+
+  // a packet and an apb transfer both start in the first cycle after reset
+  task automatic test_first_cycle();
+    logic [31:0] rdata;
+    bit err;
+    reset_begin();
+    repeat (2) @(posedge clk);
+    queue_packet(make_cmd(OP_REG_READ, 0, 0, {2'b00, REG_ID}));
+    @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (!cmd_valid) fail("first-cycle packet is not presented");
+    apb_setup(0, REG_PARAM, 0);
+    @(posedge clk);
+    apb_finish(rdata, err);
+    if (rdata !== param_value() || err) fail("first-cycle apb read of PARAM");
+    drain();
+    expect_last(RSP_OK);
+    if (last_response.words[0] !== id_value()) fail("first-cycle packet read of ID");
+  endtask
+
+  task automatic test_collisions();
+    logic [31:0] rdata;
+    bit err;
+    int unsigned seen = collisions;
+    for (int offset = 0; offset < 8; offset++) begin
+      fork
+        cmd(OP_REG_READ, 0, 0, {2'b00, REG_IRQ_ENABLE});
+        begin
+          repeat (offset) @(posedge clk);
+          apb(offset[0], REG_IRQ_ENABLE, 32'h15 + offset, rdata, err);
+        end
+      join
+      drain();
+    end
+    if (collisions == seen) fail("no packet and apb collision was produced");
+  endtask
+
+  task automatic test_retry();
+    logic [31:0] rdata;
+    seq_t s;
+    // executed write, then its retry with other data
+    s = seq_expected;
+    cmd(OP_REG_WRITE, 1, s, {2'b00, REG_IRQ_ENABLE}, 32'h0000_000a);
+    drain();
+    expect_last(RSP_OK);
+    cmd(OP_REG_WRITE, 1, s, {2'b00, REG_IRQ_ENABLE}, 32'h0000_0015);
+    drain();
+    expect_last(RSP_OK);
+    apb_read_reg(REG_IRQ_ENABLE, rdata);
+    if (rdata !== 32'h0000_000a) fail("a retried write was executed again");
+
+    // the cache holds BAD_ADDR and REFUSED too
+    cmd(OP_REG_WRITE, 1, seq_expected, {2'b00, REG_ID}, 32'h1);
+    drain();
+    expect_last(RSP_BAD_ADDR);
+    cmd(OP_REG_WRITE, 1, seq_expected - 1, {2'b00, REG_ID}, 32'h1);
+    drain();
+    expect_last(RSP_BAD_ADDR);
+    seq_running <= 1'b1;
+    cmd(OP_REG_WRITE, 1, seq_expected, {2'b00, REG_RECORD0 + 10'd2}, 32'h0123_0003);
+    drain();
+    expect_last(RSP_REFUSED);
+    seq_running <= 1'b0;
+    cmd(OP_REG_WRITE, 1, seq_expected - 1, {2'b00, REG_RECORD0 + 10'd2}, 32'h0123_0003);
+    drain();
+    expect_last(RSP_REFUSED);
+    apb_read_reg(REG_RECORD0 + 10'd2, rdata);
+    if (rdata !== 32'h0) fail("a refused record write took effect");
+
+    // two behind is a sequence error
+    cmd(OP_REG_WRITE, 1, seq_expected - 2, {2'b00, REG_IRQ_ENABLE}, 32'h1f);
+    drain();
+    expect_last(RSP_SEQ_ERR, {4'h0, seq_expected});
+  endtask
+
+  task automatic test_wrap_and_reset();
+    logic [31:0] rdata;
+    while (seq_expected != 8'd255) begin
+      reg_write(REG_MARCH_ELEM0 + 10'(seq_expected % 8), 32'($urandom));
+      drain();
+    end
+    cmd(OP_REG_WRITE, 1, 8'd255, {2'b00, REG_IRQ_ENABLE}, 32'h3);
+    drain();
+    expect_last(RSP_OK);
+    if (seq_expected !== 8'd0 || !seq_replay_valid) fail("sequence did not wrap to 0");
+    cmd(OP_REG_WRITE, 1, 8'd255, {2'b00, REG_IRQ_ENABLE}, 32'h4);
+    drain();
+    expect_last(RSP_OK);
+    apb_read_reg(REG_IRQ_ENABLE, rdata);
+    if (rdata !== 32'h3) fail("retry after the wrap was executed");
+    cmd(OP_REG_READ, 0, 0, {2'b00, REG_SEQ_STATE});
+    drain();
+    if (last_response.words[0] !== 32'h100) fail("SEQ_STATE after the wrap");
+
+    // bring the sequence to 255 again, execute 255, reset, retry
+    while (seq_expected != 8'd255) begin
+      reg_write(REG_IRQ_ENABLE, 32'($urandom));
+      drain();
+    end
+    cmd(OP_REG_WRITE, 1, 8'd255, {2'b00, REG_IRQ_ENABLE}, 32'h3);
+    drain();
+    expect_last(RSP_OK);
+    reset_hub();
+    cmd(OP_REG_WRITE, 1, 8'd255, {2'b00, REG_IRQ_ENABLE}, 32'h3);
+    drain();
+    expect_last(RSP_SEQ_ERR, 12'h000);
+    apb_read_reg(REG_IRQ_ENABLE, rdata);
+    if (rdata !== 32'h0) fail("retry after a reset was executed");
+    cmd(OP_REG_WRITE, 1, 8'd0, {2'b00, REG_IRQ_ENABLE}, 32'h3);
+    drain();
+    expect_last(RSP_OK);
+  endtask
+
+  task automatic test_rejects();
+    seq_t s;
+    command_t c;
+    // lengths, payload beyond what is needed is read and ignored
+    cmd(OP_PING, 1, 0, 0);
+    drain();
+    expect_last(RSP_BAD_LEN);
+    cmd(OP_PING, 2, 0, 0);
+    drain();
+    expect_last(RSP_BAD_LEN);
+    cmd(OP_REG_READ, 2, 0, {2'b00, REG_ID});
+    drain();
+    expect_last(RSP_BAD_LEN);
+    s = seq_expected;
+    cmd(OP_REG_WRITE, 0, s, {2'b00, REG_IRQ_ENABLE});
+    drain();
+    expect_last(RSP_BAD_LEN);
+    cmd(OP_REG_WRITE, 3, s, {2'b00, REG_IRQ_ENABLE}, 32'h1);
+    drain();
+    expect_last(RSP_BAD_LEN);
+    if (seq_expected !== s) fail("BAD_LEN advanced the sequence");
+
+    // opcodes of the shift unit and undefined ones
+    for (int op = 3; op < 16; op++) begin
+      cmd(4'(op), (op == 3) ? 4'd8 : (op == 4) ? 4'd1 : 4'd0, seq_expected, 0, 32'h0);
+      drain();
+      expect_last(RSP_BAD_OPCODE);
+    end
+    if (seq_expected !== s) fail("BAD_OPCODE advanced the sequence");
+
+    // addresses
+    cmd(OP_REG_READ, 0, 0, 12'h002);
+    drain();
+    expect_last(RSP_BAD_ADDR);
+    cmd(OP_REG_READ, 0, 0, {2'b00, (NUM_MEMS < 16) ? REG_LIVE0 + 10'(NUM_MEMS) : 10'h040});
+    drain();
+    expect_last(RSP_BAD_ADDR);
+    cmd(OP_REG_READ, 0, 0, {2'b01, REG_ID});
+    drain();
+    expect_last(RSP_BAD_ADDR);
+    cmd(OP_REG_WRITE, 1, seq_expected, {2'b10, REG_IRQ_ENABLE}, 32'h1);
+    drain();
+    expect_last(RSP_BAD_ADDR);
+    if (seq_expected !== s + 1) fail("an executed BAD_ADDR write did not advance the sequence");
+    cmd(OP_REG_WRITE, 1, seq_expected, {2'b00, REG_LIVE0}, 32'h1);
+    drain();
+    expect_last(RSP_BAD_ADDR);
+    cmd(OP_REG_WRITE, 1, seq_expected, 12'h3ff, 32'h1);
+    drain();
+    expect_last(RSP_BAD_ADDR);
+
+    // no route, and bad packets that get no answer
+    c = make_cmd(OP_REG_WRITE, 1, seq_expected, {2'b00, REG_IRQ_ENABLE}, 32'h1);
+    c.no_route = 1;
+    c.hdr.hop = 4'd7;
+    send(c);
+    drain();
+    expect_last(RSP_NO_ROUTE, 12'h007);
+    c.end_bad = 1;
+    send(c);
+    c.no_route = 0;
+    send(c);
+    c.lone = 1;
+    send(c);
+    cmd(OP_PING, 0, 0, 0);
+    drain();
+    expect_last(RSP_OK);
+    if (last_response.body != 2) fail("ping length");
+  endtask
+
+  task automatic test_irq_w1c();
+    logic [31:0] rdata;
+    bit err;
+    // raise every status bit
+    @(posedge clk);
+    irq_events <= '1;
+    @(posedge clk);
+    irq_events <= '0;
+    apb_write_reg(REG_IRQ_ENABLE, 32'h1f);
+    if (!irq) fail("irq with every bit enabled");
+    // clear all while bits 1 and 4 fire in the cycle the write is granted
+    fork
+      apb_write_reg(REG_IRQ_STATUS, 32'h1f);
+      begin
+        repeat (2) @(posedge clk);
+        irq_events <= 5'b00010;
+        link_event <= 1'b1;
+        @(posedge clk);
+        irq_events <= '0;
+        link_event <= 1'b0;
+      end
+    join
+    apb_read_reg(REG_IRQ_STATUS, rdata);
+    if (rdata !== 32'h12) fail($sformatf("irq status after w1c with events is %02h", rdata));
+    if (!irq) fail("irq dropped with events pending");
+    apb_write_reg(REG_IRQ_STATUS, 32'h12);
+    if (irq) fail("irq after clearing every bit");
+    apb(0, REG_IRQ_STATUS, 0, rdata, err);
+    if (rdata !== 0) fail("irq status not clear");
+    apb_write_reg(REG_IRQ_ENABLE, 32'h0);
+  endtask
+
+  task automatic test_counter_clear();
+    logic [31:0] rdata;
+    int unsigned pulses = 0;
+    fork
+      apb_write_reg(REG_LINK_CTRL, 32'h0000_0103);
+      repeat (8) begin
+        @(posedge clk);
+        if (counters_clear) pulses++;
+      end
+    join
+    if (pulses != 1) fail($sformatf("counter clear pulsed %0d cycles", pulses));
+    apb_read_reg(REG_LINK_CTRL, rdata);
+    if (rdata !== 32'h3) fail("LINK_CTRL reads the clear bit");
+    reg_write(REG_LINK_CTRL, 32'h100);
+    drain();
+    expect_last(RSP_OK);
+    apb_read_reg(REG_LINK_CTRL, rdata);
+    if (rdata !== 32'h0) fail("LINK_CTRL after the packet clear");
+    // start pulse from BOOT_CTRL
+    apb_write_reg(REG_BOOT_CTRL, 32'h0000_0c13);
+    apb_read_reg(REG_BOOT_CTRL, rdata);
+    if (rdata !== 32'h0000_0c11) fail($sformatf("BOOT_CTRL reads %08h", rdata));
+  endtask
+
+  task automatic test_record_load();
+    logic [31:0] rdata;
+    int unsigned last = NUM_MEMS - 1;
+    logic [15:0] row_mask = 16'((1 << ROW_W) - 1);
+    @(posedge clk);
+    for (int i = 0; i < NUM_MEMS; i++) begin
+      record_state_in[i] <= 3'(i);
+      record_row_in[i]   <= 16'hfe00 | 16'(i);
+    end
+    record_load <= 1'b1;
+    @(posedge clk);
+    record_load <= 1'b0;
+    apb_read_reg(REG_RECORD0 + 10'(last), rdata);
+    if (rdata !== {16'(row_mask & (16'hfe00 | 16'(last))), 13'd0, 3'(last)})
+      fail($sformatf("record after load reads %08h", rdata));
+    apb_write_reg(REG_RECORD0 + 10'(last), 32'hffff_0004);
+    apb_read_reg(REG_RECORD0 + 10'(last), rdata);
+    if (rdata !== {row_mask, 16'h0004}) fail($sformatf("record row width, reads %08h", rdata));
+  endtask
+
+  int unsigned sent = 0;
+
+  task automatic test_random();
+    command_t c;
+    hw_noise = 1;
+    stop_traffic = 0;
+    fork
+      apb_background();
+      begin
+        for (sent = 0; sent < RANDOM_PACKETS; sent++) begin
+          if (sent % 1000 == 0) begin
+            cmd_gap_max   = $urandom_range(3);
+            rsp_ready_pct = (sent % 2000 == 0) ? 30 : 90;
+          end
+          c = random_cmd();
+          send(c);
+        end
+        stop_traffic = 1;
+      end
+      begin
+        // resets in mid-traffic, mostly inside a packet
+        for (int k = 1; k <= 3; k++) begin
+          wait (sent >= k * RANDOM_PACKETS / 4);
+          repeat ($urandom_range(20)) @(posedge clk);
+          reset_hub($urandom_range(1, 4));
+        end
+      end
+    join
+    hw_noise = 0;
+    hw_idle();
+    drain();
+  endtask
+
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    cmd_flit = '0;
+    cmd_valid = 0;
+    cmd_no_route = 0;
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = '0;
+    pwdata = '0;
+    up_state = '0;
+    dn_state = '0;
+    up_counters = '0;
+    dn_counters = '0;
+    link_event = 0;
+    irq_events = '0;
+    seq_running = 0;
+    seq_status = '0;
+    live_state = '0;
+    live_timeout = '0;
+    live_row = '0;
+    record_load = 0;
+    record_state_in = '0;
+    record_row_in = '0;
+    engine_reset();
+
+    progress("first cycle");
+    test_first_cycle();
+    progress("collisions");
+    test_collisions();
+    progress("retry");
+    test_retry();
+    progress("rejects");
+    test_rejects();
+    progress("irq w1c");
+    test_irq_w1c();
+    progress("counter clear");
+    test_counter_clear();
+    progress("record load");
+    test_record_load();
+    progress("wrap and reset");
+    test_wrap_and_reset();
+
+    progress("first cycle");
+    test_first_cycle();
+
+    progress("random");
+    test_random();
+
+    if (pkt_acc_q.size() != 0) fail($sformatf("%0d register accesses left over", pkt_acc_q.size()));
+    if (apb_pred_q.size() != 0) fail("apb predictions left over");
+    if (cmd_q.size() != 0) fail($sformatf("%0d commands without a response", cmd_q.size()));
+    if (seq_expected !== e_expected || seq_replay_valid !== e_replay_valid)
+      fail("sequence state differs from the model");
+    if (collisions < 10) fail($sformatf("only %0d apb collisions", collisions));
+    if (w1c_event_hits == 0) fail("no w1c met an event");
+
+    $display("responses %0d, dropped %0d, apb grants %0d, collisions %0d, w1c hits %0d", responses,
+             dropped, apb_grants, collisions, w1c_event_hits);
+    for (int i = 0; i < 16; i++)
+    if (code_count[i] != 0) $display("  code %0d: %0d", i, code_count[i]);
+    $display("PASS tb_engine");
+    reported = 1;
+    $finish;
+  end
+
+endmodule
