@@ -260,7 +260,7 @@ Symbols marked "flit boundary" are boundary symbols and never appear between
 two data bits of one flit. The others are inserted symbols and may appear at
 any bit boundary, including inside a flit, so that a credit never waits behind
 a flit. A sender inserts a pending inserted symbol at its next bit boundary,
-ahead of data, in the priority order RACK, TOKEN, RREQ, XOFF or XON. Every
+ahead of data and after any symbol already on the wire, in the priority order RACK, TOKEN, RREQ, XOFF or XON. Every
 other info value, a RACK with free above 4 and a parity error are code errors.
 
 A receive side is locked after two valid symbols in a row. A valid symbol has
@@ -395,7 +395,8 @@ zero, and each flit costs one credit when it starts. ABORT and control symbols
 cost nothing. The receiver returns one TOKEN for every slot freed by reading a
 real entry out of its buffer (the pending bad end frees nothing) and one for
 every complete flit that arrived and was not stored. A freed slot's TOKEN
-starts on the wire within one bit time unless a RACK is being sent. On TOKEN
+starts at the next bit boundary after the symbol already on the wire, if any,
+unless a RACK is waiting. On TOKEN
 the sender sets C to ``min(C + 1, 4)``.
 
 With C the sender's credits, I the flits in flight, O the flits in the
@@ -420,15 +421,22 @@ sender starts a resync:
 The sender sends RESYNC(id) at the next flit boundary, which may be inside a
 packet, counts the flits it starts after the marker (n) and keeps sending on
 its present credits. The receiver, on taking the marker while locked, replies
-RACK(id, 4 - O), with O the buffer occupancy when the marker is decoded, ahead
-of any later token, and drops the tokens it still owed. On RACK with the
+RACK(id, 4 - O), with O the buffer occupancy in the cycle the marker is
+decoded, ahead of any later token, and drops the tokens it still owed. A slot
+read in that same cycle counts as occupied and its TOKEN stays owed. A flit
+that starts in the cycle a RACK is decoded counts in n. On RACK with the
 current id the sender sets ``C = max(free - n, 0)``. Tokens that crossed the
 marker are overwritten, and lost flits and tokens are restored. A RACK with
 another id is ignored. If no RACK arrives within 1,024 cycles of the marker,
-the sender toggles the id and sends a new marker, counting n from zero again.
+the sender sends a new marker, counting n from zero again. The id toggles with
+every marker sent, whether it starts a resync, retries one or trains the link,
+so the late RACK of a marker that was given up is never taken for the next
+one. When the send side goes DOWN, an outstanding marker is given up. A RACK
+that arrives while no marker is outstanding is ignored.
 A trigger that comes while a resync is outstanding is merged into it, except
-that a framing error or RREQ that comes after the marker was sent starts one
-more resync after the outstanding one completes.
+that a framing error, an RREQ or a 16th packet that comes after the marker was
+sent starts one more resync after the outstanding one completes. Starvation is
+not timed while a resync is outstanding.
 
 Stop and start
 ~~~~~~~~~~~~~~
@@ -450,7 +458,7 @@ Link states and training
 The send side of a port is DOWN after reset and whenever its own port's
 receive side is DOWN, and then its credit counter is zero. While DOWN it sends
 IDLE and, once its receive side is locked, a resync marker every 1,024 cycles
-(toggling the id) until a RACK with the current id makes it UP with
+until a RACK with the current id makes it UP with
 ``C = free``. A packet in progress when the send side goes DOWN ends with ABORT
 at the next flit boundary. While the send side is DOWN, the port accepts and
 discards the flits offered to it for sending. A tied-off downstream port
@@ -585,15 +593,20 @@ Response codes
 Sequence numbers
 ~~~~~~~~~~~~~~~~
 
-The engine keeps an expected sequence number E (reset 0) and a replay-valid
-bit (reset 0), both readable in ``SEQ_STATE``. A state-changing command whose
-sequence number equals E is executed, E advances by one modulo 256, the
-replay-valid bit is set, and the response is cached. One whose number equals
-E - 1 while the replay-valid bit is set is a retry: the cached response is sent
+The engine keeps an expected sequence number E (reset 0), the last executed
+number L and a replay-valid bit (reset 0). E and the replay-valid bit are
+readable in ``SEQ_STATE``. A state-changing command whose sequence number
+equals E is executed, L takes E, E advances by one with 255 followed by 1, the
+replay-valid bit is set, and the response is cached. One whose number equals L
+while the replay-valid bit is set is a retry: the cached response is sent
 again and nothing is executed. Any other number gets SEQ_ERR with E in the
-detail field. Until the first state-changing command after reset executes, no
-number counts as a retry, so a retry that crosses a reset of the hub gets
-SEQ_ERR with expected value 0 and never a cached answer.
+detail field.
+
+Because 0 follows only a reset, a tester that sees SEQ_ERR with expected value
+0 knows that the hub was reset and lost its state, even at the point where its
+own numbering wraps. Until the first state-changing command after reset
+executes, no number counts as a retry, so a retry that crosses a reset of the
+hub gets SEQ_ERR with expected value 0 and never a cached answer.
 
 A command rejected with SEQ_ERR or BUSY does not advance the sequence. A
 command answered with BAD_ADDR, REFUSED, NOT_READY or NO_POWER after passing the
