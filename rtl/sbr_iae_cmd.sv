@@ -62,6 +62,9 @@ module sbr_iae_cmd
   // sequence state
   seq_t expected_r;
   logic replay_valid_r;
+  logic last_zero_r;
+  seq_t expected_next;
+  seq_t last_executed;
   rsp_code_e cached_code_r;
 
   rsp_code_e reply_code_r;
@@ -114,7 +117,7 @@ module sbr_iae_cmd
 
   assign address_high = hdr_r.arg[ARG_W-1-:ADDR_TOP_W] != '0;
   assign seq_current = hdr_r.seq == expected_r;
-  assign seq_retry = replay_valid_r && (hdr_r.seq == expected_r - 1'b1);
+  assign seq_retry = replay_valid_r && (hdr_r.seq == last_executed);
 
   always_comb begin
     state_nxt = state_r;
@@ -198,17 +201,24 @@ module sbr_iae_cmd
   assign write_code = address_high ? RSP_BAD_ADDR : i_pkt_status;
 
   // sequence rule
+  // The expected value skips 0 after 255, so 0 is expected only after a reset and
+  // a SEQ_ERR with expected 0 tells the tester that the hub lost its state.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       expected_r     <= '0;
+      last_zero_r    <= 1'b0;
       replay_valid_r <= 1'b0;
       cached_code_r  <= RSP_OK;
     end else if (write_executed) begin
-      expected_r     <= expected_r + 1'b1;
+      expected_r     <= expected_next;
+      last_zero_r    <= expected_r == '0;
       replay_valid_r <= 1'b1;
       cached_code_r  <= write_code;
     end
   end
+
+  assign expected_next = (expected_r == '1) ? seq_t'(1) : expected_r + 1'b1;
+  assign last_executed = (expected_r == seq_t'(1) && !last_zero_r) ? '1 : expected_r - 1'b1;
 
   assign o_seq_expected = expected_r;
   assign o_seq_replay_valid = replay_valid_r;
@@ -286,7 +296,7 @@ module sbr_iae_cmd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       accept && i_cmd_flit.kind == KIND_END_BAD |=> o_cmd_ready && !o_rsp_valid);
 
-  // the sequence moves by one, and only on an executed write
+  // the sequence moves by one, skipping 0, and only on an executed write
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
   ) && expected_r != $past(
@@ -294,8 +304,8 @@ module sbr_iae_cmd
   ) |-> $past(
       write_executed
   ) && expected_r == $past(
-      expected_r
-  ) + 1'b1);
+      expected_next
+  ) && expected_r != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       replay_valid_r
   ) |-> $past(

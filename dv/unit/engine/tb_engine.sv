@@ -551,6 +551,7 @@ module tb_engine
 
   command_t cmd_q[$];
   seq_t e_expected;
+  seq_t e_last;
   bit e_replay_valid;
   rsp_code_e e_cached;
   int unsigned responses = 0;
@@ -560,6 +561,7 @@ module tb_engine
 
   function automatic void engine_reset();
     e_expected = '0;
+    e_last = '0;
     e_replay_valid = 0;
     e_cached = RSP_OK;
     cmd_q.delete();
@@ -623,10 +625,12 @@ module tb_engine
             if (acc.wdata !== c.words[0]) fail("reg write data differs from the payload");
             r.hdr.code = result_code(acc.result);
           end
-          e_expected++;
+          // 0 is expected only after a reset: 255 is followed by 1
+          e_last = e_expected;
+          e_expected = (e_expected == 8'd255) ? 8'd1 : e_expected + 8'd1;
           e_replay_valid = 1;
           e_cached = rsp_code_e'(r.hdr.code);
-        end else if (e_replay_valid && c.hdr.seq == seq_t'(e_expected - 1)) begin
+        end else if (e_replay_valid && c.hdr.seq == e_last) begin
           r.hdr.code = e_cached;
         end else begin
           r.hdr.code   = RSP_SEQ_ERR;
@@ -1090,7 +1094,7 @@ module tb_engine
     cmd(OP_REG_WRITE, 1, 8'd255, {2'b00, REG_IRQ_ENABLE}, 32'h3);
     drain();
     expect_last(RSP_OK);
-    if (seq_expected !== 8'd0 || !seq_replay_valid) fail("sequence did not wrap to 0");
+    if (seq_expected !== 8'd1 || !seq_replay_valid) fail("sequence did not wrap to 1");
     cmd(OP_REG_WRITE, 1, 8'd255, {2'b00, REG_IRQ_ENABLE}, 32'h4);
     drain();
     expect_last(RSP_OK);
@@ -1098,7 +1102,10 @@ module tb_engine
     if (rdata !== 32'h3) fail("retry after the wrap was executed");
     cmd(OP_REG_READ, 0, 0, {2'b00, REG_SEQ_STATE});
     drain();
-    if (last_response.words[0] !== 32'h100) fail("SEQ_STATE after the wrap");
+    if (last_response.words[0] !== 32'h101) fail("SEQ_STATE after the wrap");
+    cmd(OP_REG_WRITE, 1, 8'd0, {2'b00, REG_IRQ_ENABLE}, 32'h5);
+    drain();
+    expect_last(RSP_SEQ_ERR, 12'h001);
 
     // bring the sequence to 255 again, execute 255, reset, retry
     while (seq_expected != 8'd255) begin
