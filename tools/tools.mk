@@ -12,6 +12,12 @@ define elab_build
 	@echo "elab $(1): clean"
 endef
 
+# synthesis of the default build at the slow corner; the report is build/synth/sbr_top/report.txt
+.PHONY: synth
+
+synth: tool-check
+	GATESYN=$(GATESYN) SYNTH_DIR=$(BUILD)/synth/sbr_top SYNTH_THREADS=$(JOBS) tools/synth.sh sbr_top
+
 tool-check:
 	@command -v $(POPPY) > /dev/null || { echo "missing tool: $(POPPY)"; exit 1; }
 	@command -v $(GATESYN) > /dev/null || { echo "missing tool: $(GATESYN)"; exit 1; }
