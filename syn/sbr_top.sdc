@@ -12,4 +12,8 @@ set_output_delay -clock clk -max 600 [all_outputs]
 set_output_delay -clock clk -min 50 [all_outputs]
 
 # the receive wires and the power handshake are asynchronous to i_clk and enter two-flop synchronizers
-set_false_path -from [get_ports {i_up_rx i_dn_rx i_pwr_good i_wake_req}]
+# a link port synthesized on its own names its receive wire i_rx, so missing ports are skipped
+set async_inputs [get_ports -quiet {i_up_rx i_dn_rx i_rx i_pwr_good i_wake_req}]
+if {[llength $async_inputs] > 0} {
+  set_false_path -from $async_inputs
+}
