@@ -358,7 +358,11 @@ Each of the following is a framing error while the receive side is locked:
 Every framing error increments the port's framing error counter, makes the
 port send RREQ, and makes the port's own sender start a resync because tokens
 sent to it may have been lost. After a framing error the receiver discards the
-line up to the next START.
+line up to the next START, and a START that is itself the framing error opens
+the next packet. Stray data bits are counted once, when they begin. After
+reset and after a loss of lock, the receiver discards up to the first START
+without counting an error. A trailer may be followed only by inserted symbols
+and END.
 
 A framing error, or an ABORT, inside a packet whose header has entered the
 receive buffer and whose end has not, ends that packet as bad in stream order
