@@ -7,8 +7,8 @@ FILELIST := rtl/sbr_top.f
 # shipped builds: default, and the two other hub sizes of the chain test
 BUILDS := default small mid
 PARAMS_default :=
-PARAMS_small := -GHUB_ID=1 -GNUM_MEMS=2 -GADDR_W=9 -GNUM_SEGS=8
-PARAMS_mid := -GHUB_ID=3 -GNUM_MEMS=4 -GADDR_W=10 -GNUM_SEGS=16
+PARAMS_small := -GHUB_ID=4\'d1 -GNUM_MEMS=2 -GADDR_W=9 -GNUM_SEGS=8
+PARAMS_mid := -GHUB_ID=4\'d3 -GNUM_MEMS=4 -GADDR_W=10 -GNUM_SEGS=16
 
 include tools/tools.mk
 -include dv/murphi/model.mk
@@ -23,7 +23,7 @@ lint: $(foreach b,$(BUILDS),lint-$(b))
 
 lint-%:
 	verilator --lint-only -Wall rtl/lint.vlt -f $(FILELIST) --top-module sbr_top $(PARAMS_$*)
-	slang --quiet -Weverything -Wno-unused -f $(FILELIST) --top sbr_top $(subst -G,-G ,$(PARAMS_$*))
+	slang --quiet -Werror -f $(FILELIST) --top sbr_top $(subst -G,-G ,$(PARAMS_$*))
 	@echo "lint $*: clean"
 
 test: tool-check

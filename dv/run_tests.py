@@ -51,8 +51,11 @@ def run(sim, driver, test, build_root, timeout):
     log = build_root / sim / "logs" / f"{test['name']}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     start = time.time()
-    command = [driver, "run", test["filelist"], test["top"], str(folder), test["seed"],
-               f"+test={test['name']}"] + test["args"]
+    # a list entry may name the testbench's own test with +test=; the entry's name stays unique
+    given = [arg for arg in test["args"] if arg.startswith("+test=")]
+    label = given[0][len("+test="):] if given else test["name"]
+    command = [driver, "run", test["filelist"], test["top"], str(folder), test["seed"]] \
+        + ([] if given else [f"+test={test['name']}"]) + test["args"]
     try:
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
         output = result.stdout + result.stderr
@@ -62,7 +65,7 @@ def run(sim, driver, test, build_root, timeout):
         output += f"\nwall-clock time-out after {timeout} s\n"
         code = -1
     log.write_text(output)
-    passed = code == 0 and re.search(rf"^PASS {re.escape(test['name'])}\b", output, re.M) \
+    passed = code == 0 and re.search(rf"^PASS {re.escape(label)}\b", output, re.M) \
         and not re.search(r"^FAIL\b", output, re.M)
     reason = ""
     if not passed:

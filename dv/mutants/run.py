@@ -59,14 +59,17 @@ def run_one(row, driver, build_root, timeout):
                            capture_output=True, text=True)
     if built.returncode != 0:
         return row["id"], "error", "mutant does not build"
+    given = [arg for arg in entry[4:] if arg.startswith("+test=")]
+    label = given[0][len("+test="):] if given else name
     try:
-        result = subprocess.run([str(ROOT / driver), "run", filelist, top, str(folder), seed, f"+test={name}"]
-                                + entry[4:], cwd=work, capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run([str(ROOT / driver), "run", filelist, top, str(folder), seed]
+                                + ([] if given else [f"+test={name}"]) + entry[4:], cwd=work,
+                                capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "error", f"wall-clock time-out after {timeout} s (no kill)"
     output = result.stdout + result.stderr
     (work / "run.log").write_text(output)
-    passed = result.returncode == 0 and re.search(rf"^PASS {re.escape(name)}\b", output, re.M) \
+    passed = result.returncode == 0 and re.search(rf"^PASS {re.escape(label)}\b", output, re.M) \
         and not re.search(r"^FAIL\b", output, re.M)
     return row["id"], "survived" if passed else "killed", ""
 
