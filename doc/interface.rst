@@ -22,7 +22,8 @@ two receive wires, ``i_pwr_good`` and ``i_wake_req`` are asynchronous and pass
 through two-flop synchronizers. Each hub is reset alone; a reset of one hub is
 the only partial reset in the system.
 
-While ``i_rst_n`` is low, the hub holds both send wires low and drives every
+From the first rising clock edge with ``i_rst_n`` low until reset ends, the hub
+holds both send wires low and drives every
 select, enable, shift, capture, update, ``o_mem_ready``, ``o_wake_ack``,
 ``o_irq`` and ``o_pready`` low. No port accepts a transfer while the logic
 behind it is in reset. The first cycle after reset accepts an APB access and
@@ -770,7 +771,7 @@ divided by four. Fields not listed read as zero and ignore writes.
    * - 0x044
      - SEQ_STATUS
      - RO
-     - [2:0] sequencer state; [4] running; [5] memory ready; [6] chain check failed; [7] watchdog expired; [8] reload fell back to BIST
+     - [2:0] sequencer state (0 idle, 1 chain clear, 2 first pass, 3 repair chain, 4 re-run, 5 reload, 6 ready, 7 stopping); [4] running; [5] memory ready; [6] chain check failed; [7] watchdog expired; [8] reload fell back to BIST; all 0 after reset
    * - 0x048
      - MARCH_LEN
      - RW
@@ -778,11 +779,11 @@ divided by four. Fields not listed read as zero and ignore writes.
    * - 0x060 + 4e
      - MARCH_ELEM[e]
      - RW
-     - e = 0 to 7; [10:0] march element (March C-)
+     - e = 0 to 7; [10:0] march element (March C- in elements 0 to 5, zero in 6 and 7)
    * - 0x080 + 4i
      - LIVE[i]
      - RO
-     - i below ``NUM_MEMS``; [2:0] live state (NOT_RUN), [4] watchdog timeout, [31:16] row
+     - i below ``NUM_MEMS``; [2:0] live state (NOT_RUN), [4] watchdog timeout (0), [31:16] row (0)
    * - 0x0C0 + 4i
      - RECORD[i]
      - RW
