@@ -1,0 +1,6 @@
+-f rtl/sbr_top.f
+dv/model/sbr_model.sv
+dv/bfm/sbr_wire.sv
+dv/bfm/sbr_tester.sv
+dv/tb/tb_chain_monitor.sv
+dv/tb/tb_chain.sv
