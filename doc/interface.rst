@@ -474,7 +474,8 @@ Routing
 
 The router reads the upstream port's receive buffer. A packet whose header
 has hop count zero is consumed by this hub. Otherwise, if the downstream send
-side is UP when the header is read, the packet is forwarded with its hop count
+side is UP in the first cycle the header is at the head of the receive buffer,
+the packet is forwarded with its hop count
 decremented, flit by flit, as credits allow. Head-of-line blocking behind a
 forwarded packet is accepted. If the downstream send side is DOWN, the packet
 is consumed here and answered with NO_ROUTE when it ends good, which also

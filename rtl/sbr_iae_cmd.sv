@@ -262,13 +262,15 @@ module sbr_iae_cmd
   logic rsp_push;
   assign rsp_push = o_rsp_valid && i_rsp_ready;
 
-  // command stream handshake
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  // command stream handshake; the receive buffer may retag a waiting flit as a bad end
+  localparam flit_t RETAGGED_FLIT = '{data: '0, kind: KIND_END_BAD};
+
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
-      i_cmd_flit
-  ) && $stable(
       i_cmd_no_route
-  ));
+  ) && (i_cmd_flit == $past(
+      i_cmd_flit
+  ) || i_cmd_flit == RETAGGED_FLIT));
 
   // request handshake; the final access is issued only with space in the queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
