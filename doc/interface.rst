@@ -400,8 +400,8 @@ zero, and each flit costs one credit when it starts. ABORT and control symbols
 cost nothing. The receiver returns one TOKEN for every slot freed by reading a
 real entry out of its buffer (the pending bad end frees nothing) and one for
 every complete flit that arrived and was not stored. A freed slot's TOKEN
-starts at the next bit boundary after the symbol already on the wire, if any,
-unless a RACK is waiting. On TOKEN
+starts within two bit times, or after the symbol already on the wire, unless a
+RACK is waiting. On TOKEN
 the sender sets C to ``min(C + 1, 4)``.
 
 With C the sender's credits, I the flits in flight, O the flits in the
@@ -433,7 +433,7 @@ that starts in the cycle a RACK is decoded counts in n. On RACK with the
 current id the sender sets ``C = max(free - n, 0)``. Tokens that crossed the
 marker are overwritten, and lost flits and tokens are restored. A RACK with
 another id is ignored. If no RACK arrives within 1,024 cycles of the marker,
-the sender sends a new marker, counting n from zero again. The id toggles with
+the sender sends a new marker at the next flit boundary, counting n from zero again. The id toggles with
 every marker sent, whether it starts a resync, retries one or trains the link,
 so the late RACK of a marker that was given up is never taken for the next
 one. When the send side goes DOWN, an outstanding marker is given up. A RACK
@@ -790,10 +790,11 @@ divided by four. Fields not listed read as zero and ignore writes.
      - RW
      - i below ``NUM_MEMS``; [2:0] state (0), [31:16] row (0)
 
-Counter clear in ``LINK_CTRL`` and a counter increment in the same cycle leave
-the counter at 1. An ``IRQ_STATUS`` event and a write of 1 to the same bit in
-the same cycle leave the bit set. The link error event is any increment of a
-CRC, stomp or framing counter of either port. ``o_irq`` is high while any bit
+Counter clear in ``LINK_CTRL`` takes effect in the cycle after the write, and
+a counter increment in that cycle leaves the counter at 1. An ``IRQ_STATUS`` event and a write of 1 to the same bit in
+the same cycle leave the bit set. The link error event is any CRC error,
+stomped packet or framing error on either port, also when its counter is
+saturated. ``o_irq`` is high while any bit
 of ``IRQ_STATUS & IRQ_ENABLE`` is set. Row fields hold ``ROW_W`` bits and
 ignore the upper bits of a write.
 
@@ -974,4 +975,4 @@ Interrupts
 ``IRQ_STATUS`` bits are set by events and cleared by writing 1. Done is set
 when a BIST run or reload completes, unrepairable when a run completes with an
 UNREPAIRABLE instance, watchdog on expiry, chain check on a chain check
-failure, and link error on any error counter increment.
+failure, and link error on any CRC error, stomped packet or framing error on either port.
