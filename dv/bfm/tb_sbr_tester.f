@@ -1,0 +1,2 @@
+dv/bfm/sbr_tester.sv
+dv/bfm/tb_sbr_tester.sv
