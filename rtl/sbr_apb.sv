@@ -35,10 +35,10 @@ module sbr_apb
   assign o_addr = i_paddr[BYTE_BITS+:REG_ADDR_W];
   assign o_wdata = i_pwdata;
 
-  // gated with the reset so that no transfer completes before the first
-  // clock edge of a reset has cleared the register file answer
-  assign o_pready = i_done && i_rst_n;
-  assign o_pslverr = o_pready && i_error;
+  // the register file answer is a flop cleared by the reset, so PREADY is low
+  // from the first clock edge of a reset
+  assign o_pready = i_done;
+  assign o_pslverr = i_done && i_error;
   assign o_prdata = i_rdata;
 
   // byte lanes within a word are ignored
@@ -47,14 +47,19 @@ module sbr_apb
 
 `ifndef SYNTHESIS
   // master side
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assume_setup_first :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       i_penable
   ) |-> $past(
       i_psel && !i_penable
   ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      access_phase && !o_pready |=> access_phase && $stable(
+
+  assume_enable_with_select :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
+
+  assume_access_stable :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    access_phase && !o_pready |=> access_phase && $stable(
       i_paddr
   ) && $stable(
       i_pwrite
@@ -63,9 +68,16 @@ module sbr_apb
   ));
 
   // slave side
+  assert_ready_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> access_phase);
+
+  assert_error_with_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready);
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+
+  assert_ready_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
+
+  assert_request_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |=> o_pready || o_req);
 `endif
 

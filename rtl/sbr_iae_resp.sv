@@ -2,19 +2,22 @@ module sbr_iae_resp
   import sbr_pkg::*;
 #(
     parameter logic [HUB_ID_W-1:0] HUB_ID = '0,
-    parameter int unsigned RSP_WORDS = 2
+    parameter int unsigned NUM_MEMS = 8,
+    parameter int unsigned NUM_SEGS = 32,
+    parameter int unsigned ADDR_W = 11,
+    parameter int unsigned MEM_COL_BITS = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic                                  i_rsp_valid,
-    output logic                                  o_rsp_ready,
-    output logic                                  o_rsp_words_ready,
-    input  rsp_code_e                             i_rsp_code,
-    input  logic      [    LEN_W-1:0]             i_rsp_length,
-    input  seq_t                                  i_rsp_seq,
-    input  logic      [    ARG_W-1:0]             i_rsp_detail,
-    input  logic      [RSP_WORDS-1:0][FLIT_W-1:0] i_rsp_words,
+    input  logic                   i_rsp_valid,
+    output logic                   o_rsp_ready,
+    output logic                   o_rsp_word_ready,
+    input  rsp_code_e              i_rsp_code,
+    input  logic      [ LEN_W-1:0] i_rsp_length,
+    input  seq_t                   i_rsp_seq,
+    input  logic      [ ARG_W-1:0] i_rsp_detail,
+    input  logic      [FLIT_W-1:0] i_rsp_word,
 
     output flit_t o_local_flit,
     output logic  o_local_valid,
@@ -23,139 +26,175 @@ module sbr_iae_resp
 
   localparam int unsigned HDR_DEPTH = 2;
   localparam int unsigned HDR_COUNT_W = $clog2(HDR_DEPTH + 1);
-  localparam int unsigned WORD_COUNT_W = $clog2(RSP_WORDS + 1);
+
+  // a response of length 1 carries the queued word, one of length 2 is a ping
+  localparam logic [LEN_W-1:0] WORD_LEN = LEN_W'(1);
+  localparam logic [LEN_W-1:0] PING_LEN = LEN_W'(2);
+
+  // detail holds at most an expected sequence number
+  localparam int unsigned DETAIL_W = SEQ_W;
+
+  // ping payload, the ID and PARAM registers
+  localparam logic [FLIT_W-1:0] ID_WORD = {ID_MAGIC, ID_VERSION, 4'd0, HUB_ID};
+  localparam logic [FLIT_W-1:0] PARAM_WORD = {
+    1'b0, 7'(NUM_SEGS), 5'd0, 3'(MEM_COL_BITS), 3'd0, 5'(ADDR_W), 3'd0, 5'(NUM_MEMS)
+  };
+
+  typedef enum logic [1:0] {
+    PAYLOAD_NONE,
+    PAYLOAD_WORD,
+    PAYLOAD_PING
+  } payload_e;
 
   typedef struct packed {
-    rsp_code_e        code;
-    logic [LEN_W-1:0] length;
-    seq_t             seq;
-    logic [ARG_W-1:0] detail;
+    rsp_code_e           code;
+    payload_e            payload;
+    seq_t                seq;
+    logic [DETAIL_W-1:0] detail;
   } entry_t;
 
   typedef enum logic [1:0] {
     PHASE_HEAD,
-    PHASE_BODY,
+    PHASE_FIRST,
+    PHASE_SECOND,
     PHASE_END
   } phase_e;
 
-  // header queue
+  // header queue, oldest in entry 0
   entry_t [HDR_DEPTH-1:0] entry_r;
-  logic wr_ptr_r;
-  logic rd_ptr_r;
   logic [HDR_COUNT_W-1:0] count_r;
 
-  // payload words of the oldest response that still has some to send
-  logic [RSP_WORDS-1:0][FLIT_W-1:0] words_r;
-  logic [WORD_COUNT_W-1:0] word_count_r;
+  // payload word of the oldest response that has one
+  logic [FLIT_W-1:0] word_r;
+  logic word_valid_r;
 
-  // output sequencing
   phase_e phase_r;
-  logic [LEN_W-1:0] body_count_r;
 
   entry_t head;
+  entry_t request;
+  payload_e request_payload;
   logic push;
   logic fire;
   logic pop;
-  logic body_fire;
+  logic word_sent;
 
-  assign head = entry_r[rd_ptr_r];
-  // a request with payload also needs the word buffer empty; one without
-  // payload can queue behind a response whose words are still going out
+  assign head = entry_r[0];
+
+  always_comb begin
+    unique case (i_rsp_length)
+      WORD_LEN: request_payload = PAYLOAD_WORD;
+      PING_LEN: request_payload = PAYLOAD_PING;
+      default:  request_payload = PAYLOAD_NONE;
+    endcase
+  end
+
+  assign request = '{
+          code: i_rsp_code,
+          payload: request_payload,
+          seq: i_rsp_seq,
+          detail: i_rsp_detail[DETAIL_W-1:0]
+      };
+
+  logic unused_detail;
+  assign unused_detail = ^i_rsp_detail[ARG_W-1:DETAIL_W];
+
+  // a response without a word may queue behind one whose word is pending
   assign o_rsp_ready = count_r != HDR_COUNT_W'(HDR_DEPTH);
-  assign o_rsp_words_ready = word_count_r == '0;
+  assign o_rsp_word_ready = !word_valid_r;
   assign push = i_rsp_valid && o_rsp_ready;
   assign fire = o_local_valid && i_local_ready;
   assign pop = fire && (phase_r == PHASE_END);
-  assign body_fire = fire && (phase_r == PHASE_BODY);
+  assign word_sent = fire && (phase_r == PHASE_FIRST) && (head.payload == PAYLOAD_WORD);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r <= 1'b0;
-      rd_ptr_r <= 1'b0;
-      count_r  <= '0;
-    end else begin
-      if (push) wr_ptr_r <= !wr_ptr_r;
-      if (pop) rd_ptr_r <= !rd_ptr_r;
-      if (push && !pop) count_r <= count_r + 1'b1;
-      else if (pop && !push) count_r <= count_r - 1'b1;
+      count_r <= '0;
+    end else if (push && !pop) begin
+      count_r <= count_r + 1'b1;
+    end else if (pop && !push) begin
+      count_r <= count_r - 1'b1;
     end
   end
 
   // queue data needs no reset
   always_ff @(posedge i_clk) begin
-    if (push) begin
-      entry_r[wr_ptr_r] <= '{
-          code: i_rsp_code,
-          length: i_rsp_length,
-          seq: i_rsp_seq,
-          detail: i_rsp_detail
-      };
+    if (push && (count_r == '0 || pop)) begin
+      entry_r[0] <= request;
+    end else if (pop) begin
+      entry_r[0] <= entry_r[1];
     end
-  end
-
-  // payload words, shifted down as they are sent
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      word_count_r <= '0;
-    end else if (push && i_rsp_length != '0) begin
-      word_count_r <= (i_rsp_length > LEN_W'(RSP_WORDS)) ? WORD_COUNT_W'(RSP_WORDS) :
-          WORD_COUNT_W'(i_rsp_length);
-    end else if (body_fire) begin
-      word_count_r <= word_count_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (push && i_rsp_length != '0) begin
-      words_r <= i_rsp_words;
-    end else if (body_fire) begin
-      for (int i = 0; i < int'(RSP_WORDS) - 1; i++) begin
-        words_r[i] <= words_r[i+1];
-      end
+    if (push && count_r != '0 && !pop) begin
+      entry_r[1] <= request;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r      <= PHASE_HEAD;
-      body_count_r <= '0;
+      word_valid_r <= 1'b0;
+    end else if (push && request_payload == PAYLOAD_WORD) begin
+      word_valid_r <= 1'b1;
+    end else if (word_sent) begin
+      word_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push && request_payload == PAYLOAD_WORD) begin
+      word_r <= i_rsp_word;
+    end
+  end
+
+  // output sequencing
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= PHASE_HEAD;
     end else if (fire) begin
       unique case (phase_r)
-        PHASE_HEAD: begin
-          body_count_r <= '0;
-          phase_r      <= (head.length == '0) ? PHASE_END : PHASE_BODY;
-        end
-        PHASE_BODY: begin
-          body_count_r <= body_count_r + 1'b1;
-          if (body_count_r + 1'b1 == head.length) phase_r <= PHASE_END;
-        end
+        PHASE_HEAD: phase_r <= (head.payload == PAYLOAD_NONE) ? PHASE_END : PHASE_FIRST;
+        PHASE_FIRST: phase_r <= (head.payload == PAYLOAD_PING) ? PHASE_SECOND : PHASE_END;
+        PHASE_SECOND: phase_r <= PHASE_END;
         default: phase_r <= PHASE_HEAD;
       endcase
     end
   end
 
   // flit out
+  logic [ LEN_W-1:0] head_length;
   logic [FLIT_W-1:0] head_data;
+  logic [FLIT_W-1:0] first_data;
 
-  assign head_data = {HUB_ID, head.code, head.length, head.seq, head.detail};
+  always_comb begin
+    unique case (head.payload)
+      PAYLOAD_WORD: head_length = WORD_LEN;
+      PAYLOAD_PING: head_length = PING_LEN;
+      default: head_length = '0;
+    endcase
+  end
+
+  assign head_data = {HUB_ID, head.code, head_length, head.seq, ARG_W'(head.detail)};
+  assign first_data = (head.payload == PAYLOAD_PING) ? ID_WORD : word_r;
   assign o_local_valid = count_r != '0;
 
   always_comb begin
     unique case (phase_r)
       PHASE_HEAD: o_local_flit = '{data: head_data, kind: KIND_HEAD};
-      PHASE_BODY: o_local_flit = '{data: words_r[0], kind: KIND_BODY};
+      PHASE_FIRST: o_local_flit = '{data: first_data, kind: KIND_BODY};
+      PHASE_SECOND: o_local_flit = '{data: PARAM_WORD, kind: KIND_BODY};
       default: o_local_flit = '{data: '0, kind: KIND_END_GOOD};
     endcase
   end
 
 `ifndef SYNTHESIS
   // handshakes
+  assert_local_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_local_valid && !i_local_ready |=> o_local_valid && $stable(
+    o_local_valid && !i_local_ready |=> o_local_valid && $stable(
       o_local_flit
   ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rsp_valid && !o_rsp_ready |=> i_rsp_valid && $stable(
+
+  assume_rsp_stable :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsp_valid && !o_rsp_ready |=> i_rsp_valid && $stable(
       i_rsp_code
   ) && $stable(
       i_rsp_length
@@ -165,16 +204,39 @@ module sbr_iae_resp
       i_rsp_detail
   ));
 
+  // requests the queue can build
+  assume_rsp_length :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsp_valid |-> i_rsp_length inside {LEN_W'(0), WORD_LEN, PING_LEN});
+
+  assume_detail_width :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsp_valid |-> i_rsp_detail[ARG_W-1:DETAIL_W] == '0);
+
+  assume_word_space :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsp_valid && i_rsp_length == WORD_LEN |-> o_rsp_word_ready);
+
   // queue bounds
+  assert_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= HDR_COUNT_W'(HDR_DEPTH));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> i_rsp_length <= LEN_W'(RSP_WORDS));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      push && i_rsp_length != '0 |-> o_rsp_words_ready);
+
+  assert_phase_has_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r != PHASE_HEAD |-> count_r != '0);
 
-  // every body flit has its word
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PHASE_BODY |-> word_count_r != '0);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> word_count_r == '0 || count_r > 1);
+  // the word sent is the one queued with this response
+  assert_word_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    phase_r == PHASE_FIRST && head.payload == PAYLOAD_WORD |-> word_valid_r);
+
+  assert_word_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    word_valid_r |-> head.payload == PAYLOAD_WORD || (count_r == HDR_COUNT_W'(HDR_DEPTH)
+      && entry_r[1].payload == PAYLOAD_WORD));
+
+  assert_second_is_ping :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    phase_r == PHASE_SECOND |-> head.payload == PAYLOAD_PING);
 `endif
 
 endmodule

@@ -339,24 +339,35 @@ module sbr_regs
 
 `ifndef SYNTHESIS
   // a request returns exactly one cycle later
+  assert_pkt_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pkt_req |=> o_pkt_done);
+
+  assert_pkt_done_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pkt_done |-> $past(i_pkt_req));
+
+  assert_apb_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_grant |=> o_apb_done);
+
+  assert_one_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_done |-> !o_pkt_done);
 
-  // the apb side drops its request while its answer is out
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_done |-> !i_apb_req);
+  // the apb side drops its request while its answer is out, and keeps a waiting one
+  assume_apb_drop :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_done |-> !i_apb_req);
 
-  // a waiting apb request is kept
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_apb_req && i_pkt_req |=> i_apb_req && $stable(
+  assume_apb_wait :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_apb_req && i_pkt_req |=> i_apb_req && $stable(
       i_apb_addr
   ) && $stable(
       i_apb_write
   ));
 
+  assert_irq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_ok |-> !(config_refused));
+
+  assert_refused_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_ok |-> !config_refused);
 `endif
 
 endmodule

@@ -51,82 +51,80 @@ module sbr_top
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned RSP_WORDS = 2;
-
   // upstream port streams
-  flit_t                                            up_rx_flit;
-  logic                                             up_rx_valid;
-  logic                                             up_rx_ready;
-  flit_t                                            up_tx_flit;
-  logic                                             up_tx_valid;
-  logic                                             up_tx_ready;
-  link_state_t                                      up_state;
-  link_counters_t                                   up_counters;
-  logic                                             up_link_event;
+  flit_t                                      up_rx_flit;
+  logic                                       up_rx_valid;
+  logic                                       up_rx_ready;
+  flit_t                                      up_tx_flit;
+  logic                                       up_tx_valid;
+  logic                                       up_tx_ready;
+  link_state_t                                up_state;
+  link_counters_t                             up_counters;
+  logic                                       up_link_event;
 
   // downstream port streams
-  flit_t                                            dn_rx_flit;
-  logic                                             dn_rx_valid;
-  logic                                             dn_rx_ready;
-  flit_t                                            dn_tx_flit;
-  logic                                             dn_tx_valid;
-  logic                                             dn_tx_ready;
-  link_state_t                                      dn_state;
-  link_counters_t                                   dn_counters;
-  logic                                             dn_link_event;
+  flit_t                                      dn_rx_flit;
+  logic                                       dn_rx_valid;
+  logic                                       dn_rx_ready;
+  flit_t                                      dn_tx_flit;
+  logic                                       dn_tx_valid;
+  logic                                       dn_tx_ready;
+  link_state_t                                dn_state;
+  link_counters_t                             dn_counters;
+  logic                                       dn_link_event;
 
   // local commands and responses
-  flit_t                                            cmd_flit;
-  logic                                             cmd_valid;
-  logic                                             cmd_ready;
-  logic                                             cmd_no_route;
-  logic                                             rsp_valid;
-  logic                                             rsp_ready;
-  logic                                             rsp_words_ready;
-  rsp_code_e                                        rsp_code;
-  logic           [          LEN_W-1:0]             rsp_length;
-  seq_t                                             rsp_seq;
-  logic           [          ARG_W-1:0]             rsp_detail;
-  logic           [      RSP_WORDS-1:0][FLIT_W-1:0] rsp_words;
-  flit_t                                            local_flit;
-  logic                                             local_valid;
-  logic                                             local_ready;
+  flit_t                                      cmd_flit;
+  logic                                       cmd_valid;
+  logic                                       cmd_ready;
+  logic                                       cmd_no_route;
+  logic                                       rsp_valid;
+  logic                                       rsp_ready;
+  logic                                       rsp_word_ready;
+  rsp_code_e                                  rsp_code;
+  logic           [          LEN_W-1:0]       rsp_length;
+  seq_t                                       rsp_seq;
+  logic           [          ARG_W-1:0]       rsp_detail;
+  logic           [         FLIT_W-1:0]       rsp_word;
+  flit_t                                      local_flit;
+  logic                                       local_valid;
+  logic                                       local_ready;
 
   // register file ports
-  logic                                             pkt_req;
-  logic                                             pkt_write;
-  reg_addr_t                                        pkt_addr;
-  logic           [               31:0]             pkt_wdata;
-  logic                                             pkt_done;
-  logic           [               31:0]             pkt_rdata;
-  rsp_code_e                                        pkt_status;
-  logic                                             apb_req;
-  logic                                             apb_write;
-  reg_addr_t                                        apb_addr;
-  logic           [               31:0]             apb_wdata;
-  logic                                             apb_done;
-  logic           [               31:0]             apb_rdata;
-  logic                                             apb_error;
-  seq_t                                             seq_expected;
-  logic                                             seq_replay_valid;
-  logic                                             up_stop_req;
-  logic                                             dn_stop_req;
-  logic                                             counters_clear;
+  logic                                       pkt_req;
+  logic                                       pkt_write;
+  reg_addr_t                                  pkt_addr;
+  logic           [               31:0]       pkt_wdata;
+  logic                                       pkt_done;
+  logic           [               31:0]       pkt_rdata;
+  rsp_code_e                                  pkt_status;
+  logic                                       apb_req;
+  logic                                       apb_write;
+  reg_addr_t                                  apb_addr;
+  logic           [               31:0]       apb_wdata;
+  logic                                       apb_done;
+  logic           [               31:0]       apb_rdata;
+  logic                                       apb_error;
+  seq_t                                       seq_expected;
+  logic                                       seq_replay_valid;
+  logic                                       up_stop_req;
+  logic                                       dn_stop_req;
+  logic                                       counters_clear;
 
   // verilator lint_off UNUSEDSIGNAL
   // consumed by the sequencer, the march engine and the repair chain,
   // which are not built yet
-  logic                                             pwr_good;
-  logic                                             wake_req;
-  logic                                             boot_reload;
-  logic                                             start_run;
-  logic                                             bg_solid;
-  logic                                             bg_checker;
-  logic           [    BOOT_WDOG_W-1:0]             wdog_exp;
-  logic           [                3:0]             march_len;
-  march_elem_t    [MARCH_MAX_ELEMS-1:0]             march;
-  logic           [       NUM_MEMS-1:0][       2:0] record_state;
-  logic           [       NUM_MEMS-1:0][      15:0] record_row;
+  logic                                       pwr_good;
+  logic                                       wake_req;
+  logic                                       boot_reload;
+  logic                                       start_run;
+  logic                                       bg_solid;
+  logic                                       bg_checker;
+  logic           [    BOOT_WDOG_W-1:0]       wdog_exp;
+  logic           [                3:0]       march_len;
+  march_elem_t    [MARCH_MAX_ELEMS-1:0]       march;
+  logic           [       NUM_MEMS-1:0][ 2:0] record_state;
+  logic           [       NUM_MEMS-1:0][15:0] record_row;
   // verilator lint_on UNUSEDSIGNAL
 
   // power controller inputs
@@ -214,9 +212,7 @@ module sbr_top
   );
 
   // instrument access engine
-  sbr_iae_cmd #(
-      .RSP_WORDS(RSP_WORDS)
-  ) u_iae_cmd (
+  sbr_iae_cmd u_iae_cmd (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_cmd_flit        (cmd_flit),
@@ -234,31 +230,34 @@ module sbr_top
       .o_seq_replay_valid(seq_replay_valid),
       .o_rsp_valid       (rsp_valid),
       .i_rsp_ready       (rsp_ready),
-      .i_rsp_words_ready (rsp_words_ready),
+      .i_rsp_word_ready  (rsp_word_ready),
       .o_rsp_code        (rsp_code),
       .o_rsp_length      (rsp_length),
       .o_rsp_seq         (rsp_seq),
       .o_rsp_detail      (rsp_detail),
-      .o_rsp_words       (rsp_words)
+      .o_rsp_word        (rsp_word)
   );
 
   sbr_iae_resp #(
-      .HUB_ID   (HUB_ID),
-      .RSP_WORDS(RSP_WORDS)
+      .HUB_ID      (HUB_ID),
+      .NUM_MEMS    (NUM_MEMS),
+      .NUM_SEGS    (NUM_SEGS),
+      .ADDR_W      (ADDR_W),
+      .MEM_COL_BITS(MEM_COL_BITS)
   ) u_iae_resp (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_rsp_valid      (rsp_valid),
-      .o_rsp_ready      (rsp_ready),
-      .o_rsp_words_ready(rsp_words_ready),
-      .i_rsp_code       (rsp_code),
-      .i_rsp_length     (rsp_length),
-      .i_rsp_seq        (rsp_seq),
-      .i_rsp_detail     (rsp_detail),
-      .i_rsp_words      (rsp_words),
-      .o_local_flit     (local_flit),
-      .o_local_valid    (local_valid),
-      .i_local_ready    (local_ready)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rsp_valid     (rsp_valid),
+      .o_rsp_ready     (rsp_ready),
+      .o_rsp_word_ready(rsp_word_ready),
+      .i_rsp_code      (rsp_code),
+      .i_rsp_length    (rsp_length),
+      .i_rsp_seq       (rsp_seq),
+      .i_rsp_detail    (rsp_detail),
+      .i_rsp_word      (rsp_word),
+      .o_local_flit    (local_flit),
+      .o_local_valid   (local_valid),
+      .i_local_ready   (local_ready)
   );
 
   // registers and apb

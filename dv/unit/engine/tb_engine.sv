@@ -9,7 +9,6 @@ module tb_engine
 );
 
   localparam int unsigned ROW_W = ADDR_W - MEM_COL_BITS;
-  localparam int unsigned RSP_WORDS = 2;
   localparam int unsigned WATCHDOG_CYCLES = 2_000_000;
   localparam int unsigned RANDOM_PACKETS = 4000;
 
@@ -61,12 +60,12 @@ module tb_engine
   logic seq_replay_valid;
   logic req_valid;
   logic req_ready;
-  logic req_words_ready;
+  logic req_word_ready;
   rsp_code_e req_code;
   logic [LEN_W-1:0] req_length;
   seq_t req_seq;
   logic [ARG_W-1:0] req_detail;
-  logic [RSP_WORDS-1:0][FLIT_W-1:0] req_words;
+  logic [FLIT_W-1:0] req_word;
 
   // hardware side of the register file
   link_state_t up_state;
@@ -98,9 +97,7 @@ module tb_engine
   logic [NUM_MEMS-1:0][15:0] record_row;
   logic irq;
 
-  sbr_iae_cmd #(
-      .RSP_WORDS(RSP_WORDS)
-  ) u_cmd (
+  sbr_iae_cmd u_cmd (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_cmd_flit        (cmd_flit),
@@ -118,31 +115,34 @@ module tb_engine
       .o_seq_replay_valid(seq_replay_valid),
       .o_rsp_valid       (req_valid),
       .i_rsp_ready       (req_ready),
-      .i_rsp_words_ready (req_words_ready),
+      .i_rsp_word_ready  (req_word_ready),
       .o_rsp_code        (req_code),
       .o_rsp_length      (req_length),
       .o_rsp_seq         (req_seq),
       .o_rsp_detail      (req_detail),
-      .o_rsp_words       (req_words)
+      .o_rsp_word        (req_word)
   );
 
   sbr_iae_resp #(
-      .HUB_ID   (HUB_ID),
-      .RSP_WORDS(RSP_WORDS)
+      .HUB_ID      (HUB_ID),
+      .NUM_MEMS    (NUM_MEMS),
+      .NUM_SEGS    (NUM_SEGS),
+      .ADDR_W      (ADDR_W),
+      .MEM_COL_BITS(MEM_COL_BITS)
   ) u_resp (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_rsp_valid      (req_valid),
-      .o_rsp_ready      (req_ready),
-      .o_rsp_words_ready(req_words_ready),
-      .i_rsp_code       (req_code),
-      .i_rsp_length     (req_length),
-      .i_rsp_seq        (req_seq),
-      .i_rsp_detail     (req_detail),
-      .i_rsp_words      (req_words),
-      .o_local_flit     (rsp_flit),
-      .o_local_valid    (rsp_valid),
-      .i_local_ready    (rsp_ready)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_rsp_valid     (req_valid),
+      .o_rsp_ready     (req_ready),
+      .o_rsp_word_ready(req_word_ready),
+      .i_rsp_code      (req_code),
+      .i_rsp_length    (req_length),
+      .i_rsp_seq       (req_seq),
+      .i_rsp_detail    (req_detail),
+      .i_rsp_word      (req_word),
+      .o_local_flit    (rsp_flit),
+      .o_local_valid   (rsp_valid),
+      .i_local_ready   (rsp_ready)
   );
 
   sbr_regs #(
@@ -400,7 +400,8 @@ module tb_engine
     end else if (!writable) acc.result = RES_BAD_ADDR;
     // boot control, march program and record are frozen while the sequencer runs
     else if ((addr >= 'h030 || addr == 'h010 || addr == 'h012 || (addr >= 'h018 && addr <= 'h01f))
-             && (seq_running || record_load)) acc.result = RES_REFUSED;
+             && (seq_running || record_load))
+      acc.result = RES_REFUSED;
     else acc.result = RES_OK;
     return acc;
   endfunction
@@ -422,10 +423,11 @@ module tb_engine
     logic next_start;
     if (!rst_n) begin
       model_reset();
+      pkt_acc_q.delete();
+      // a transfer granted before the reset edge completes at that edge
+      if (!apb_pending) apb_pred_q.delete();
       pkt_pending = 0;
       apb_pending = 0;
-      pkt_acc_q.delete();
-      apb_pred_q.delete();
     end else begin
       // results of the previous cycle
       if (pkt_done !== pkt_pending)
@@ -596,8 +598,6 @@ module tb_engine
       4'd0: begin
         if (c.hdr.length != 0) r.hdr.code = RSP_BAD_LEN;
         else begin
-          void'(pop_access(acc, 0, 'h000, "ping id"));
-          void'(pop_access(acc, 0, 'h001, "ping param"));
           r.hdr.length = 2;
           r.body = 2;
           r.words[0] = id_value();
@@ -641,6 +641,13 @@ module tb_engine
     endcase
     return r;
   endfunction
+
+  // cycle of the last command end taken by the engine
+  int unsigned cmd_end_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && cmd_valid && cmd_ready && cmd_flit.kind == KIND_END_GOOD) cmd_end_cycle = cycle;
+  end
 
   // response monitor
   response_t got;
@@ -874,7 +881,14 @@ module tb_engine
   endfunction
 
   // apb master
+  int unsigned resets = 0;
+  int unsigned apb_setup_cycle = 0;
+  int unsigned apb_setup_resets = 0;
+  int unsigned apb_waits = 0;
+
   task automatic apb_setup(bit write, reg_addr_t addr, logic [31:0] data);
+    apb_setup_cycle  = cycle;
+    apb_setup_resets = resets;
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -882,12 +896,21 @@ module tb_engine
     pwdata <= data;
   endtask
 
+  // one wait state, or two after a collision with a packet access
   task automatic apb_finish(output logic [31:0] rdata, output bit err);
     access_t pred;
+    bit reset_seen = !rst_n;
     penable <= 1'b1;
-    do begin
+    apb_waits = 0;
+    @(posedge clk);
+    while (!pready) begin
+      if (!rst_n) reset_seen = 1;
+      apb_waits++;
       @(posedge clk);
-    end while (!pready);
+    end
+    if (!rst_n) reset_seen = 1;
+    if (resets == apb_setup_resets && !reset_seen && (apb_waits < 1 || apb_waits > 2))
+      fail($sformatf("apb transfer to %03h took %0d wait states", paddr >> 2, apb_waits));
     rdata = prdata;
     err   = pslverr;
     psel <= 1'b0;
@@ -997,6 +1020,7 @@ module tb_engine
   task automatic reset_begin();
     @(negedge clk);
     rst_n = 1'b0;
+    resets++;
     tx_q.delete();
     engine_reset();
   endtask
@@ -1047,6 +1071,36 @@ module tb_engine
     if (collisions == seen) fail("no packet and apb collision was produced");
   endtask
 
+  // an apb read set up around the cycle a ping is decoded; the ping reads no register,
+  // so the read keeps to the wait states of a plain transfer or one collision
+  task automatic test_ping_apb();
+    logic [31:0] rdata;
+    int delta;
+    bit [3:0] aligned = '0;
+    for (int offset = 0; offset < 10; offset++) begin
+      fork
+        begin
+          repeat (4) @(posedge clk);
+          cmd(OP_PING, 0, 8'(offset), 0);
+        end
+        begin
+          repeat (offset) @(posedge clk);
+          apb_read_reg(REG_ID, rdata);
+        end
+      join
+      drain();
+      expect_last(RSP_OK);
+      if (rdata !== id_value()) fail("apb read of ID beside a ping");
+      delta = int'(apb_setup_cycle) - int'(cmd_end_cycle);
+      if (apb_waits > 2)
+        fail($sformatf("apb read %0d cycles from a ping end took %0d wait states", delta, apb_waits
+             ));
+      if (delta >= -2 && delta <= 1) aligned[delta+2] = 1'b1;
+    end
+    if (aligned != '1)
+      fail($sformatf("apb reads did not meet the ping end, offsets %04b", aligned));
+  endtask
+
   task automatic test_retry();
     logic [31:0] rdata;
     seq_t s;
@@ -1069,14 +1123,14 @@ module tb_engine
     drain();
     expect_last(RSP_BAD_ADDR);
     seq_running <= 1'b1;
-    cmd(OP_REG_WRITE, 1, seq_expected, {2'b00, REG_RECORD0 + 10'd2}, 32'h0123_0003);
+    cmd(OP_REG_WRITE, 1, seq_expected, {2'b00, REG_RECORD0 + 10'(NUM_MEMS - 1)}, 32'h0123_0003);
     drain();
     expect_last(RSP_REFUSED);
     seq_running <= 1'b0;
-    cmd(OP_REG_WRITE, 1, seq_expected - 1, {2'b00, REG_RECORD0 + 10'd2}, 32'h0123_0003);
+    cmd(OP_REG_WRITE, 1, seq_expected - 1, {2'b00, REG_RECORD0 + 10'(NUM_MEMS - 1)}, 32'h0123_0003);
     drain();
     expect_last(RSP_REFUSED);
-    apb_read_reg(REG_RECORD0 + 10'd2, rdata);
+    apb_read_reg(REG_RECORD0 + 10'(NUM_MEMS - 1), rdata);
     if (rdata !== 32'h0) fail("a refused record write took effect");
 
     // two behind is a sequence error
@@ -1272,6 +1326,29 @@ module tb_engine
     if (rdata !== {row_mask, 16'h0004}) fail($sformatf("record row width, reads %08h", rdata));
   endtask
 
+  // a read granted just before a reset completes at the first reset edge, and
+  // PREADY is low from that edge on
+  task automatic test_apb_reset();
+    logic [31:0] rdata;
+    int unsigned late = 0;
+    fork
+      apb_read_reg(REG_MARCH_LEN, rdata);
+      begin
+        repeat (3) @(posedge clk);
+        if (!apb_req || pkt_req) fail("apb read not granted before the reset");
+        reset_begin();
+      end
+    join
+    if (rst_n || apb_waits != 1) fail("apb read did not complete at the reset edge");
+    repeat (4) begin
+      @(posedge clk);
+      if (pready !== 1'b0) late++;
+    end
+    if (late != 0) fail("PREADY high in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
   int unsigned sent = 0;
 
   task automatic test_random();
@@ -1339,6 +1416,8 @@ module tb_engine
     test_first_cycle();
     progress("collisions");
     test_collisions();
+    progress("ping and apb");
+    test_ping_apb();
     progress("retry");
     test_retry();
     progress("rejects");
@@ -1349,6 +1428,8 @@ module tb_engine
     test_counter_clear();
     progress("record load");
     test_record_load();
+    progress("apb and reset");
+    test_apb_reset();
     progress("wrap and reset");
     test_wrap_and_reset();
 
