@@ -35,10 +35,10 @@ module sbr_iae_resp
   localparam int unsigned DETAIL_W = SEQ_W;
 
   // ping payload, the ID and PARAM registers
-  localparam logic [FLIT_W-1:0] ID_WORD = {ID_MAGIC, ID_VERSION, 4'd0, HUB_ID};
-  localparam logic [FLIT_W-1:0] PARAM_WORD = {
-    1'b0, 7'(NUM_SEGS), 5'd0, 3'(MEM_COL_BITS), 3'd0, 5'(ADDR_W), 3'd0, 5'(NUM_MEMS)
-  };
+  localparam logic [FLIT_W-1:0] ID_WORD = id_word(HUB_ID);
+  localparam logic [FLIT_W-1:0] PARAM_WORD = param_word(
+      5'(NUM_MEMS), 5'(ADDR_W), 3'(MEM_COL_BITS), 7'(NUM_SEGS)
+  );
 
   typedef enum logic [1:0] {
     PAYLOAD_NONE,

@@ -165,6 +165,16 @@ package sbr_pkg;
   localparam logic [15:0] ID_MAGIC = 16'h5b15;
   localparam logic [7:0] ID_VERSION = 8'h01;
 
+  // identity and parameter words, read in ID and PARAM and returned by PING
+  function automatic logic [FLIT_W-1:0] id_word(logic [HUB_ID_W-1:0] hub_id);
+    return {ID_MAGIC, ID_VERSION, 4'd0, hub_id};
+  endfunction
+
+  function automatic logic [FLIT_W-1:0] param_word(logic [4:0] num_mems, logic [4:0] addr_w,
+                                                   logic [2:0] col_bits, logic [6:0] num_segs);
+    return {1'b0, num_segs, 5'd0, col_bits, 3'd0, addr_w, 3'd0, num_mems};
+  endfunction
+
   // link control and status bits
   localparam int unsigned LINK_CTRL_UP_STOP = 0;
   localparam int unsigned LINK_CTRL_DN_STOP = 1;
@@ -210,9 +220,9 @@ package sbr_pkg;
   } march_op_t;
 
   typedef struct packed {
-    logic                           down;
-    logic [1:0]                     last_op;
-    march_op_t [MARCH_MAX_OPS-1:0]  ops;
+    logic                          down;
+    logic [1:0]                    last_op;
+    march_op_t [MARCH_MAX_OPS-1:0] ops;
   } march_elem_t;
 
   localparam march_op_t OP_R0 = '{invert: 1'b0, write: 1'b0};
@@ -224,14 +234,14 @@ package sbr_pkg;
   // march c-: up(w0) up(r0,w1) up(r1,w0) down(r0,w1) down(r1,w0) up(r0)
   localparam int unsigned MARCH_C_MINUS_LEN = 6;
   localparam march_elem_t [MARCH_MAX_ELEMS-1:0] MARCH_C_MINUS = '{
-    '{down: 1'b0, last_op: 2'd0, ops: '{OP_NONE, OP_NONE, OP_NONE, OP_NONE}},
-    '{down: 1'b0, last_op: 2'd0, ops: '{OP_NONE, OP_NONE, OP_NONE, OP_NONE}},
-    '{down: 1'b0, last_op: 2'd0, ops: '{OP_NONE, OP_NONE, OP_NONE, OP_R0}},
-    '{down: 1'b1, last_op: 2'd1, ops: '{OP_NONE, OP_NONE, OP_W0, OP_R1}},
-    '{down: 1'b1, last_op: 2'd1, ops: '{OP_NONE, OP_NONE, OP_W1, OP_R0}},
-    '{down: 1'b0, last_op: 2'd1, ops: '{OP_NONE, OP_NONE, OP_W0, OP_R1}},
-    '{down: 1'b0, last_op: 2'd1, ops: '{OP_NONE, OP_NONE, OP_W1, OP_R0}},
-    '{down: 1'b0, last_op: 2'd0, ops: '{OP_NONE, OP_NONE, OP_NONE, OP_W0}}
+      '{down: 1'b0, last_op: 2'd0, ops: '{OP_NONE, OP_NONE, OP_NONE, OP_NONE}},
+      '{down: 1'b0, last_op: 2'd0, ops: '{OP_NONE, OP_NONE, OP_NONE, OP_NONE}},
+      '{down: 1'b0, last_op: 2'd0, ops: '{OP_NONE, OP_NONE, OP_NONE, OP_R0}},
+      '{down: 1'b1, last_op: 2'd1, ops: '{OP_NONE, OP_NONE, OP_W0, OP_R1}},
+      '{down: 1'b1, last_op: 2'd1, ops: '{OP_NONE, OP_NONE, OP_W1, OP_R0}},
+      '{down: 1'b0, last_op: 2'd1, ops: '{OP_NONE, OP_NONE, OP_W0, OP_R1}},
+      '{down: 1'b0, last_op: 2'd1, ops: '{OP_NONE, OP_NONE, OP_W1, OP_R0}},
+      '{down: 1'b0, last_op: 2'd0, ops: '{OP_NONE, OP_NONE, OP_NONE, OP_W0}}
   };
 
   // backgrounds

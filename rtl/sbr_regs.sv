@@ -74,10 +74,10 @@ module sbr_regs
     RESULT_REFUSED  = 2'd2
   } result_e;
 
-  localparam logic [31:0] ID_VALUE = {ID_MAGIC, ID_VERSION, 4'd0, HUB_ID};
-  localparam logic [31:0] PARAM_VALUE = {
-    1'b0, 7'(NUM_SEGS), 5'd0, 3'(MEM_COL_BITS), 3'd0, 5'(ADDR_W), 3'd0, 5'(NUM_MEMS)
-  };
+  localparam logic [31:0] ID_VALUE = id_word(HUB_ID);
+  localparam logic [31:0] PARAM_VALUE = param_word(
+      5'(NUM_MEMS), 5'(ADDR_W), 3'(MEM_COL_BITS), 7'(NUM_SEGS)
+  );
 
   // access port, packet side first
   logic             access;
