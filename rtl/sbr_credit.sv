@@ -229,8 +229,10 @@ module sbr_credit
       timer_nxt      = '0;
     end
 
-    // every marker carries a new id, so a late acknowledge of a marker given up is never taken
-    if (marker_req_nxt && !marker_req_r) begin
+    // every marker carries a new id, so a late acknowledge of a marker given up
+    // is never taken. A request dropped unsent (lock lost) takes its toggle
+    // back, or the next marker would repeat the id of the last one sent.
+    if (marker_req_nxt != marker_req_r && !i_marker_sent) begin
       id_nxt = !id_r;
     end
   end

@@ -182,8 +182,9 @@ module sbr_link_port
   a_tx_up_needs_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_state.tx_up |-> $past(locked));
 
+  // the reset term covers the release edge, where the sampled ready is still held low
   a_down_discards :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_valid && !up |-> o_tx_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_tx_valid && !up |-> o_tx_ready);
 `endif
 
 endmodule

@@ -80,7 +80,8 @@ module sbr_link_tx
   // flits that never reach the wire: everything while DOWN, and a stray
   // flit (such as a lone END_BAD) offered outside a packet
   assign discard = !i_up || (!packet_open_r && !is_head);
-  assign o_ready = i_valid && (discard || accept);
+  // the DOWN discard path takes nothing while in reset
+  assign o_ready = i_rst_n && i_valid && (discard || accept);
 
   // a flit that would start now but for a credit
   assign o_credit_wait = i_valid && i_up && !i_credit_ok &&

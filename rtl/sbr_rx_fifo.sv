@@ -45,7 +45,8 @@ module sbr_rx_fifo
   flit_t                write_flit;
 
   assign o_full = (count_r == FULL_COUNT);
-  assign o_valid = pending_r || (count_r != '0);
+  // nothing is offered while in reset, where the count may still be stale
+  assign o_valid = i_rst_n && (pending_r || (count_r != '0));
   assign o_count = count_r;
 
   // the pending bad end is always older than any stored entry
