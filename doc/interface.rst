@@ -26,7 +26,7 @@ From the first rising clock edge with ``i_rst_n`` low until reset ends, the hub
 holds both send wires low and drives every
 select, enable, shift, capture, update, ``o_mem_ready``, ``o_wake_ack``,
 ``o_irq`` and ``o_pready`` low. No port accepts a transfer while the logic
-behind it is in reset. The first cycle after reset accepts an APB access and
+behind it is in reset, from the first cycle of reset on. The first cycle after reset accepts an APB access and
 samples the receive wires.
 
 After reset every register takes its reset value (so the boot mode is BIST),
@@ -269,7 +269,15 @@ a correct sync, correct parity and an assigned code. While it is not locked,
 the receive side acts on nothing it decodes. It drops to DOWN after 32 bit
 times (256 cycles) without a valid data bit or valid symbol. A code violation
 or a code error while locked is a framing error and does not by itself drop
-the lock.
+the lock. After a violation the receiver counts no further violation until it
+is aligned again, which it is at the next sync or at the next mid-bit edge it
+can tell from data (an edge after two equal half-bits). Data bits decoded after
+that are valid data bits again, for the lock and for returning the credits of
+discarded flits, so a flipped half-bit costs one framing error and the packet
+it hit.
+
+Besides the rate offset, the receiver tolerates one cycle of the sender's
+clock of jitter on every edge.
 
 Packets
 -------
@@ -435,6 +443,8 @@ marker are overwritten, and lost flits and tokens are restored. A RACK with
 another id is ignored. If no RACK arrives within 1,024 cycles of the marker,
 the sender sends a new marker at the next flit boundary, counting n from zero again. The id toggles with
 every marker sent, whether it starts a resync, retries one or trains the link,
+and the first marker after reset carries id 1. A marker that was requested but
+not sent before the send side went DOWN takes no id,
 so the late RACK of a marker that was given up is never taken for the next
 one. When the send side goes DOWN, an outstanding marker is given up. A RACK
 that arrives while no marker is outstanding is ignored.
