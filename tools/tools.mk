@@ -6,6 +6,9 @@ GATESYN ?= gatesyn
 # second simulator of the regression, next to the open one
 TOOL_SIMS := poppy:tools/sim_poppy.sh
 
+# mutants compile and run in one step on this simulator
+MUTANT_DRIVER := tools/sim_poppy.sh
+
 # structural checks of the elaborated design
 define elab_build
 	$(GATESYN) lint --top sbr_top --rules chip --no-latches $(2) -f rtl/sbr_top.f > $(BUILD)/elab/$(1).log 2>&1 || { cat $(BUILD)/elab/$(1).log; exit 1; }
