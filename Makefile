@@ -13,7 +13,7 @@ PARAMS_mid := -GHUB_ID=4\'d3 -GNUM_MEMS=4 -GADDR_W=10 -GNUM_SEGS=16
 include tools/tools.mk
 -include dv/murphi/model.mk
 
-.PHONY: all ci lint test elab model tool-check clean
+.PHONY: all ci lint test elab model mutants tool-check clean
 
 all: lint test elab
 
@@ -36,3 +36,6 @@ elab: tool-check
 
 clean:
 	rm -rf $(BUILD)
+
+mutants: tool-check
+	python3 dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --driver $(MUTANT_DRIVER)
