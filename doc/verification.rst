@@ -1,0 +1,401 @@
+Verification
+============
+
+Sobral-BISR is verified at three levels: unit testbenches for the hardest
+units, a testbench of two link ports joined by wire models, and a chain of
+three differently sized hubs behind a tester model. Every testbench is
+module-based, self-checking and runs on fixed seeds with assertions on.
+Expected values come from models written from the interface specification
+(``doc/interface.rst``), never from the design. The regression list
+``dv/tests/cases/regression.list`` names every test with its file list, top
+module, seed and plus-arguments, and ``make test`` runs it in both simulators.
+``make coverage`` runs it again in the open simulator to measure line and
+branch coverage and the cover points of this plan.
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - testbench
+     - design under test
+     - stimulus and checks
+   * - ``tb_sbr_link_rx``
+     - ``sbr_link_rx`` with its synchronizer, Manchester decoder and CRC-16
+     - Own line encoder at -2% and +2% rate offset. A receiver model predicts
+       every push, abort, token return, symbol event, framing error, CRC error
+       and stomped packet. Directed cases for lock and loss of lock, symbols
+       inside flits, violations and parity errors, length above 8, symbols
+       after the trailer, stray bits and a full buffer, then a sweep of
+       half-bit flips and random noise.
+   * - ``tb_rx_fifo``
+     - ``sbr_rx_fifo``
+     - Cycle model of the buffer. Fill and retag while full, an abort in the
+       cycle the last entry leaves (pending bad end), an abort together with a
+       push, then random traffic with legal aborts.
+   * - ``tb_credit``
+     - ``sbr_credit``
+     - Cycle model of the receiver and sender halves. Training, token
+       saturation, resync with flits after the marker and a stale RACK, retry
+       with the id toggled, RACK ahead of owed tokens, XOFF lease and XON,
+       credit starvation, loss of lock, then random stimulus as the link layer
+       produces it.
+   * - ``tb_link_port_smoke``
+     - two ``sbr_link_port`` with clocks 2% apart
+     - Training, packets both ways with stomped and aborted ones, stalled
+       sources and slow receivers, a stop request held past several lease
+       renewals.
+   * - ``tb_router``
+     - ``sbr_router`` and ``sbr_resp_arb``
+     - Stream sources and sinks with a router model and a per-source merge
+       model. Steady traffic, heavy backpressure with retags and a flapping
+       downstream port, full rate, a downstream port mostly DOWN, and resets
+       under traffic with a flit offered in the first cycle after each.
+   * - ``tb_engine``
+     - ``sbr_iae_cmd``, ``sbr_iae_resp``, ``sbr_regs``, ``sbr_apb``
+     - Register map model from the specification and an engine model of the
+       sequence rule. Retries and the response cache, sequence errors, the
+       wrap after 255, lengths, opcodes, addresses, NO_ROUTE, every status
+       bit, the start pulse, resets in mid-packet, and a packet and an APB
+       transfer in the first cycle after reset.
+   * - ``tb_sbr_tester``
+     - the tester model against two link ports
+     - Self-test of the tester model: every outcome both ways, lost and
+       ignored tokens, lost RACK and marker, a held buffer, stop and lease,
+       a forged token, a dropped wire and noise.
+   * - ``tb_sbr_link_port``
+     - two ``sbr_link_port`` joined by ``sbr_wire``
+     - Line monitors parse every symbol and flit on both wires, a scoreboard
+       checks the receive streams and a credit sum is checked at quiet points.
+       The tests are listed below.
+   * - ``tb_chain``
+     - three ``sbr_top`` hubs (HUB_ID 1, 2, 3)
+     - Tester model, wire models, APB master per hub and the reference model
+       ``sbr_model_pkg``. Described in ``dv/README.rst``; the tests are listed
+       below.
+
+Reference model
+---------------
+
+The chain testbench predicts every answer with ``sbr_model_pkg``
+(``dv/model/sbr_model.sv``). It holds per hub the identity and parameters,
+the register file with reset values and access types, the link counters a
+test caused, the sequence state with the cached answer, and the staging
+banks. It routes a packet to the hub that consumes it and returns the exact
+answer, header and payload, to a good command. The unit testbenches carry
+their own cycle or transaction models, described with each testbench above.
+
+Link port tests
+---------------
+
+Each test runs at a clock offset of -2%, 0 or +2% between the two ports, set
+with ``+offset=``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - checks
+   * - ``link_train``
+     - both ports train from reset with a marker and a RACK each and hold
+       four credits
+   * - ``link_random_slow``, ``_same``, ``_fast``, ``_jitter``
+     - random clean traffic both ways with gaps, random receive backpressure
+       and wire jitter; every packet delivered once, in order, with its outcome
+   * - ``link_resync16``
+     - exactly one marker after every 16th packet, credits back to four at rest
+   * - ``link_frame_flit``, ``_symbol``, ``_length``
+     - a violation inside a payload flit, a code error inside a flit, a header
+       length of 9: framing error, RREQ from the receiver and a resync from
+       both senders, lock kept
+   * - ``link_token_pre``, ``_mid``, ``_post``
+     - a TOKEN lost before the marker, across it and right after the RACK:
+       the resync restores the credits
+   * - ``link_lost_marker``, ``link_lost_rack``
+     - the marker or the RACK replaced by IDLE: a new marker with the other id
+       after the time-out
+   * - ``link_stale_rack``
+     - a RACK with the other id, then a stale RACK during the retry, are
+       ignored
+   * - ``link_xoff_boundary``
+     - XOFF while a packet is on the wire: the packet ends without ABORT and
+       no START follows until XON
+   * - ``link_xon_lost``
+     - XON lost: the lease runs out 1,024 cycles after the last XOFF
+   * - ``link_forged_token``
+     - a forged TOKEN saturates at rest and overfills a held buffer, which is
+       a framing error that the resync recovers
+   * - ``link_lock_loss``
+     - the wire cut past the lock time-out: DOWN, ABORT of the open packet,
+       training again
+   * - ``link_reset_a``, ``_b``, ``_short_a``, ``_short_b``
+     - a reset of one end in mid-traffic, long and short, with a flit offered
+       in the first cycle after reset
+   * - ``link_noise_1`` to ``_3``
+     - half-bit flips at 1e-4 with random traffic, then 16 clean packets:
+       no corrupted packet is delivered good and the credits come back
+   * - ``link_perf_fast``, ``_slow``
+     - credit round trip and busy fraction with back-to-back packets
+   * - ``link_model_c1`` to ``_c3``
+     - the counterexamples of the protocol models: a marker given up on DOWN
+       and its late RACK, a slot read in the cycle the marker is decoded, a
+       RACK held back until a flit sent after the marker has arrived
+
+Chain tests
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - checks
+   * - ``link_train``
+     - every link trains, ``LINK_STATUS``, counters and ``IRQ_STATUS`` stay
+       clean over 4,096 idle cycles, every hub answers PING
+   * - ``ping``
+     - PING to each hub, BAD_LEN for a payload, BAD_OPCODE for undefined
+       opcodes, no sequence change
+   * - ``reg_read``, ``reg_write``
+     - every register by packet and APB with reset values, access types,
+       BAD_ADDR, write-one-to-clear bits, the stop bits with XOFF and XON
+   * - ``hop_past_end``
+     - hop counts 3 to 15 answered NO_ROUTE by the last hub
+   * - ``bad_crc``, ``abort``
+     - bad trailers and ABORT to each hub: no answer, no effect, the counters
+       and the link interrupt
+   * - ``seq_retry``, ``seq_reset``, ``seq_wrap``
+     - the sequence rule: cached answers, SEQ_ERR, a reset between a write
+       and its retry, the wrap after 255
+   * - ``merge``, ``hold``
+     - bursts to all hubs with the tester's receive side held and released
+   * - ``xoff_tester``, ``xoff_dn``
+     - XOFF from the tester and from hub 0's downstream stop bit, one meeting
+       hub 1 in the middle of an answer
+   * - ``reset_hub0`` to ``reset_hub2``
+     - one hub reset alone in mid-traffic, its neighbours answering NO_ROUTE
+       for it, and a PING as soon as its upstream link is UP again
+   * - ``apb_collide``
+     - APB transfers meeting packet accesses on the same register
+   * - ``apb_first_cycle``
+     - an APB read and write in the first cycle after each hub's reset
+   * - ``latency``
+     - REG_READ latency through one, two and three hops
+   * - ``noise_1`` to ``noise_3``
+     - random traffic with half-bit flips at 1e-4 and retries; registers and
+       ``SEQ_STATE`` equal the model at the end
+
+Coverage
+--------
+
+``make coverage`` builds every testbench of the regression list with
+Verilator's ``--coverage-line`` (statement blocks and the arms of every
+``if``, ``case`` and ``?:``) and ``--coverage-user`` (cover properties),
+without toggle coverage. It runs each test once into its own data file in
+``build/coverage/dat/``, merges them with ``verilator_coverage`` and reports
+per RTL file with ``dv/coverage_report.py``. Only ``rtl/*.sv`` is counted.
+
+A line is covered when a coverage point that spans it was hit. A branch is
+one arm of a decision and is covered when that arm was taken. Points are
+counted per module, so an arm taken in any instance or any test covers it.
+``build/coverage/annotate/`` holds the sources annotated with
+``verilator_coverage --annotate-points``, and ``build/coverage/summary.txt``
+the report.
+
+The target fails when the line or the branch figure of all RTL files together
+is below 90%, when a test produces no coverage data (a failed assertion or
+``$fatal`` ends the simulator before it writes the file), or when no data is
+produced. A test in ``dv/tests/known_failures.list`` is reported and does not
+fail the target.
+
+Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line as the
+file, the line or range of lines and the reason. An exclusion removes those
+lines and the branches that start on them, and the report prints every
+exclusion.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below were measured on the present RTL with every test of the
+regression list except ``unit_link_rx`` and ``unit_credit``, which fail at
+present and so write no data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - file
+     - lines
+     - branches
+   * - ``sbr_crc16.sv``
+     - 12 of 12
+     - 5 of 5
+   * - ``sbr_credit.sv``
+     - 118 of 118
+     - 55 of 55
+   * - ``sbr_iae_cmd.sv``
+     - 85 of 85
+     - 64 of 64
+   * - ``sbr_iae_resp.sv``
+     - 50 of 50
+     - 38 of 38
+   * - ``sbr_link_port.sv``
+     - 10 of 10
+     - 4 of 4
+   * - ``sbr_link_rx.sv``
+     - 149 of 154 (96.8%)
+     - 57 of 59 (96.6%)
+   * - ``sbr_link_tx.sv``
+     - 101 of 101
+     - 25 of 25
+   * - ``sbr_man_rx.sv``
+     - 70 of 70
+     - 28 of 28
+   * - ``sbr_man_tx.sv``
+     - 16 of 16
+     - 7 of 7
+   * - ``sbr_regs.sv``
+     - 128 of 128
+     - 57 of 57
+   * - ``sbr_resp_arb.sv``
+     - 44 of 44
+     - 19 of 19
+   * - ``sbr_router.sv``
+     - 28 of 28
+     - 15 of 15
+   * - ``sbr_rx_fifo.sv``
+     - 26 of 26
+     - 21 of 21
+   * - ``sbr_sync.sv``
+     - 7 of 7
+     - 2 of 2
+   * - total
+     - 844 of 849 (99.4%)
+     - 397 of 399 (99.5%)
+
+The two branches left in ``sbr_link_rx.sv`` are framing errors that only
+``unit_link_rx`` reaches: a boundary symbol other than END right after the
+trailer, and END outside a packet. Three exclusions apply. Two are the
+``default`` arms of the packet state ``case``, which the six named states
+never reach. The third is the clear arm of the error counter function in
+``sbr_link_port.sv``, whose count the open simulator loses because the arm
+ends in ``return``. Its block count exceeds its ``else`` count whenever
+``LINK_CTRL`` clears the counters, so the arm does run.
+
+Cover points
+------------
+
+The cover points are labelled cover properties in ``dv/cover/sbr_cover.sv``,
+bound into ``sbr_top``, ``sbr_link_rx``, ``sbr_credit`` and ``sbr_rx_fifo``
+in every testbench that contains them. Covergroups are not used because the
+open simulator samples every instance of a covergroup from one instance.
+Points that are a single arm of the RTL are read from branch coverage
+instead. The report lists every cover property with its count and the tests
+that reach it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - cover point
+     - measured by
+     - reached by
+   * - response OK, SEQ_ERR, NO_ROUTE, BAD_OPCODE, BAD_LEN, BAD_ADDR leaving
+       a hub upstream
+     - ``c_rsp_*``
+     - OK: every chain test. SEQ_ERR: ``seq_retry``, ``seq_reset``,
+       ``seq_wrap``, ``noise_*``. NO_ROUTE: ``hop_past_end``,
+       ``reset_hub1``, ``reset_hub2``. BAD_OPCODE: ``ping``. BAD_LEN:
+       ``ping``, ``reg_read``, ``seq_retry``. BAD_ADDR: ``reg_read``,
+       ``reg_write``, ``seq_retry``, ``noise_*``
+   * - response BUSY, ABORTED, NOT_READY, NO_POWER, REFUSED
+     - ``c_rsp_*``
+     - not reached: the shift unit and the sequencer are not built, and the
+       chain holds power good. REFUSED is reached at unit level by
+       ``unit_engine`` only
+   * - every symbol kind received while locked: IDLE, START, END, ABORT,
+       RESYNC with each id, TOKEN, RREQ, XOFF, XON, RACK with each id
+     - ``c_sym_*``
+     - IDLE, START, END, TOKEN, RESYNC and RACK: nearly every test. ABORT:
+       ``abort``, ``link_lock_loss``, ``noise_*``, ``link_noise_*``. RREQ:
+       ``link_frame_*``, ``link_forged_token``, ``link_model_c1``,
+       ``noise_*``. XOFF: ``reg_write``, ``xoff_tester``, ``xoff_dn``,
+       ``link_xoff_boundary``, ``link_xon_lost``. XON: the same without
+       ``link_xon_lost``
+   * - resync after the 16th packet
+     - ``c_resync_packets``
+     - ``link_resync16``, ``merge``, ``noise_*`` and most longer tests
+   * - resync after a framing error
+     - ``c_resync_frame_error``
+     - ``link_frame_*``, ``link_forged_token``, ``reset_hub0`` and
+       ``reset_hub1`` (neighbours of the reset hub), ``noise_*``
+   * - resync on RREQ
+     - ``c_resync_rreq``
+     - ``link_frame_*``, ``link_forged_token``, ``link_noise_*``,
+       ``noise_*``
+   * - resync after 1,024 cycles of credit starvation
+     - ``c_resync_starvation``
+     - ``hold``, ``merge``, ``xoff_tester``
+   * - resync for training
+     - ``c_resync_training``
+     - every test that trains a link
+   * - marker sent again after the RACK time-out
+     - ``c_resync_retry``
+     - ``link_lost_marker``, ``link_lost_rack``, ``link_model_c1``,
+       ``link_lock_loss``, ``noise_2``, ``noise_3``
+   * - second resync queued behind an outstanding one
+     - ``c_resync_queued``
+     - ``link_noise_3``, ``noise_1``, ``noise_2``
+   * - XOFF received in the middle of a packet, the packet finishes
+     - ``c_xoff_mid_packet``
+     - ``link_xoff_boundary``, ``xoff_dn``
+   * - XOFF received between packets
+     - ``c_xoff_between_packets``
+     - ``reg_write``, ``xoff_tester``, ``xoff_dn``, ``link_xoff_boundary``,
+       ``link_xon_lost``
+   * - XOFF received in the cycle the packet ends
+     - ``c_xoff_at_packet_end``
+     - not reached
+   * - XON lost, the lease runs out
+     - ``c_stop_lease_expired``
+     - ``link_xon_lost``
+   * - abort retags the newest unread entry
+     - ``c_abort_retag``
+     - ``abort``, ``link_forged_token``, ``noise_*``, ``unit_rx_fifo``
+   * - abort retags an entry pushed in the same cycle
+     - ``c_abort_retag_push``
+     - ``unit_rx_fifo``
+   * - abort with an empty buffer sets the pending bad end
+     - ``c_abort_pending``
+     - ``abort``, ``link_frame_*``, ``link_lock_loss``, ``noise_*``
+   * - abort in the cycle the last entry leaves falls back to pending
+     - ``c_abort_pending_last_leaving``
+     - ``unit_rx_fifo``
+   * - abort while a pending bad end is still unread
+     - ``c_abort_while_pending``
+     - ``unit_rx_fifo``
+   * - framing error kinds: violation or code error, boundary symbol inside a
+       flit, stray data bit, START inside a packet, END out of place, length
+       above 8, buffer full, DOWN inside a packet
+     - branches of the packet framing in ``sbr_link_rx``
+     - violation or code error: ``link_frame_flit``, ``link_frame_symbol``,
+       ``noise_*``. DOWN inside a packet: ``link_lock_loss``. Stray data bit
+       or a bit after the trailer: ``reset_hub0``, ``apb_first_cycle``,
+       ``noise_*``, ``link_noise_1``. Boundary symbol, START or END inside a
+       flit or packet: ``link_noise_2`` only. Length above 8:
+       ``link_frame_length``. Buffer full: ``link_forged_token``. A symbol
+       other than END after the trailer, and END outside a packet: not
+       reached while ``unit_link_rx`` fails
+   * - each hub reset alone with a flit moved through it in the 512 cycles
+       before
+     - ``c_reset_busy_hub1`` to ``_hub3`` (by HUB_ID)
+     - hub 0: ``reset_hub0``, ``seq_reset``, ``apb_first_cycle``,
+       ``noise_2``. Hub 1: ``noise_3`` only. Hub 2: not reached, because
+       ``reset_hub1`` and ``reset_hub2`` reset their hub after 512 cycles
+       without a flit through it
+   * - APB access in the first cycle after each hub's reset
+     - ``c_first_access_hub1`` to ``_hub3`` (by HUB_ID)
+     - ``apb_first_cycle``
