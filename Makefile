@@ -12,6 +12,8 @@ PARAMS_mid := -GHUB_ID=4\'d3 -GNUM_MEMS=4 -GADDR_W=10 -GNUM_SEGS=16
 
 include tools/tools.mk
 -include dv/murphi/model.mk
+-include dv/coverage.mk
+-include dv/formal/formal.mk
 
 .PHONY: all ci lint test elab model mutants tool-check clean
 
