@@ -38,8 +38,13 @@ def read_known(path):
     return known
 
 
+def build_folder(build_root, sim, filelist, top):
+    # one folder per file list and top, since one top may be built from several lists
+    return build_root / sim / (top + "." + re.sub(r"[^A-Za-z0-9]+", "_", filelist))
+
+
 def build(sim, driver, filelist, top, build_root):
-    folder = build_root / sim / top
+    folder = build_folder(build_root, sim, filelist, top)
     start = time.time()
     result = subprocess.run([driver, "build", filelist, top, str(folder)], cwd=ROOT,
                             capture_output=True, text=True)
@@ -47,7 +52,7 @@ def build(sim, driver, filelist, top, build_root):
 
 
 def run(sim, driver, test, build_root, timeout):
-    folder = build_root / sim / test["top"]
+    folder = build_folder(build_root, sim, test["filelist"], test["top"])
     log = build_root / sim / "logs" / f"{test['name']}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     start = time.time()
