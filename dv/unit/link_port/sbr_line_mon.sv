@@ -166,9 +166,12 @@ module sbr_line_mon
     level = (i_line === 1'b1);
     cycle++;
     if (level != previous) begin
+      // an edge off the grid, as when the sender is reset with its wire high,
+      // ends the item in progress like a violation
       if (phase >= 0 && (cycle % 4) != longint'(phase)) begin
         grid_errors++;
-        state = HUNT;
+        if (state != HUNT) violation($realtime, cycle);
+        recent = '0;
       end
       phase = int'(cycle % 4);
       last_edge = cycle;

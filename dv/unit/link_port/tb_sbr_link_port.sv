@@ -165,6 +165,7 @@ module tb_sbr_link_port;
   bit inv_armed[2];
   bit rebase_needed[2];
   longint quiet_checks[2];
+  real off_since_t[2];
   int deficit[2];
 
   // counters and events
@@ -1061,21 +1062,35 @@ module tb_sbr_link_port;
     else delivered_bad[dir]++;
   endfunction
 
+  function automatic bit quiet_point(int dir);
+    real now;
+    real t;
+    now = $realtime;
+    t   = period[dir];
+    if (!clean_mode || !rst_n[0] || !rst_n[1] || !state[dir].tx_up) return 1'b0;
+    if (lp_bits[dir] != 0 || marker_out[dir]) return 1'b0;
+    if (wire_flit_starts[dir] != accepted_flits[dir]) return 1'b0;
+    if (now - last_flit_end_t[dir] < wire_delay_ns + 64.0 * t) return 1'b0;
+    if (now - last_read_t[dir] < wire_delay_ns + 200.0 * t) return 1'b0;
+    if (now - last_token_end_t[1-dir] < wire_delay_ns + 48.0 * t) return 1'b0;
+    if (now - last_rack_end_t[1-dir] < wire_delay_ns + 48.0 * t) return 1'b0;
+    if (now - last_marker_end_t[dir] < 2.0 * wire_delay_ns + 300.0 * t) return 1'b0;
+    return 1'b1;
+  endfunction
+
   // credit sum at quiet points of one direction
+  // The TOKEN of a discarded flit may still be owed or on the line at a quiet
+  // point, so a wrong sum counts only once it has held for a flit time.
   function automatic void quiet_check(int dir);
     real now;
     real t;
     longint held;
     now = $realtime;
     t   = period[dir];
-    if (!clean_mode || !rst_n[0] || !rst_n[1] || !state[dir].tx_up) return;
-    if (lp_bits[dir] != 0 || marker_out[dir]) return;
-    if (wire_flit_starts[dir] != accepted_flits[dir]) return;
-    if (now - last_flit_end_t[dir] < wire_delay_ns + 64.0 * t) return;
-    if (now - last_read_t[dir] < wire_delay_ns + 200.0 * t) return;
-    if (now - last_token_end_t[1-dir] < wire_delay_ns + 48.0 * t) return;
-    if (now - last_rack_end_t[1-dir] < wire_delay_ns + 48.0 * t) return;
-    if (now - last_marker_end_t[dir] < 2.0 * wire_delay_ns + 300.0 * t) return;
+    if (!quiet_point(dir)) begin
+      off_since_t[dir] = -1.0;
+      return;
+    end
     if (rebase_needed[dir]) begin
       if (rx_valid[1-dir] || now - last_read_t[dir] < wire_delay_ns + 400.0 * t) return;
       o_adjust[dir] = wire_flits[dir] - real_reads[dir];
@@ -1086,7 +1101,11 @@ module tb_sbr_link_port;
     if (!inv_armed[dir]) return;
     held = wire_flits[dir] - real_reads[dir] - o_adjust[dir];
     quiet_checks[dir]++;
-    if (longint'(state[dir].credits) + held != BUF_DEPTH - deficit[dir]) begin
+    if (longint'(state[dir].credits) + held == BUF_DEPTH - deficit[dir]) begin
+      off_since_t[dir] = -1.0;
+    end else if (off_since_t[dir] < 0.0) begin
+      off_since_t[dir] = now;
+    end else if (now - off_since_t[dir] >= wire_delay_ns + 256.0 * t) begin
       fail($sformatf(
            "dir %0d at rest: C %0d + O %0d != %0d",
            dir,
@@ -1329,6 +1348,7 @@ module tb_sbr_link_port;
       last_marker_end_t[p] = -1.0e9;
       last_rack_end_t[p] = -1.0e9;
       last_read_t[p] = -1.0e9;
+      off_since_t[p] = -1.0;
       last_xoff_end_t[p] = -1.0e9;
       last_xon_end_t[p] = -1.0e9;
       last_far_unlock_t[p] = -1.0e9;

@@ -160,7 +160,6 @@ module tb_sbr_link_rx;
   // receiver model
   bit          model_on;
   int          m_lock;
-  bit          m_hunt;
   int          m_gap;
   int          m_state;
   int          m_index;
@@ -170,15 +169,34 @@ module tb_sbr_link_rx;
   logic [15:0] m_crc;
   bit          m_full;
 
+  // decoder model
+  localparam int D_HUNT = 0;
+  localparam int D_DATA = 1;
+  localparam int D_CODE = 2;
+
+  int         d_mode;
+  logic       d_level;
+  int         d_run;
+  bit         d_run_seen;
+  logic [3:0] d_halves;
+  int         d_count;
+  logic [5:0] d_code;
+  int         d_code_bits;
+
   function automatic void model_reset();
-    m_lock  = 0;
-    m_hunt  = 1;
-    m_gap   = 1000;
-    m_state = M_DISCARD;
-    m_index = 0;
-    m_len   = 0;
-    m_nbits = 0;
-    m_crc   = 16'hffff;
+    m_lock      = 0;
+    m_gap       = 10_000;
+    m_state     = M_DISCARD;
+    m_index     = 0;
+    m_len       = 0;
+    m_nbits     = 0;
+    m_crc       = 16'hffff;
+    d_mode      = D_HUNT;
+    d_level     = 1'b0;
+    d_run       = 1000;
+    d_run_seen  = 1'b0;
+    d_count     = 0;
+    d_code_bits = 0;
   endfunction
 
   function automatic bit model_header_in();
@@ -201,9 +219,8 @@ module tb_sbr_link_rx;
   endfunction
 
   // loss of lock after 32 bit times without a valid bit or symbol
-  function automatic void model_elapse(int bit_times);
-    m_gap += bit_times;
-    if (m_gap > DOWN_BIT_TIMES && m_lock != 0) begin
+  function automatic void model_lock_timer();
+    if (m_gap >= 2 * DOWN_BIT_TIMES && m_lock != 0) begin
       if (m_lock == LOCK_SYMBOLS && (m_state == M_PACKET || m_state == M_WAIT_END))
         model_frame_error();
       m_lock  = 0;
@@ -244,9 +261,6 @@ module tb_sbr_link_rx;
   endfunction
 
   function automatic void model_bit(logic value);
-    if (!model_on) return;
-    model_elapse(1);
-    if (m_hunt) return;
     m_gap = 0;
     if (m_lock != LOCK_SYMBOLS) return;
     case (m_state)
@@ -271,20 +285,13 @@ module tb_sbr_link_rx;
   endfunction
 
   function automatic void model_violation();
-    if (!model_on) return;
-    model_elapse(1);
-    if (m_hunt) return;
-    m_hunt = 1;
     if (m_lock == LOCK_SYMBOLS) model_frame_error();
     else m_lock = 0;
   endfunction
 
   function automatic void model_symbol(logic [4:0] info, bit parity_good);
     bit valid;
-    if (!model_on) return;
-    model_elapse(SYMBOL_BITS);
-    m_hunt = 0;
-    valid  = parity_good && info_assigned(info);
+    valid = parity_good && info_assigned(info);
     if (m_lock != LOCK_SYMBOLS) begin
       if (valid) begin
         m_lock++;
@@ -335,6 +342,85 @@ module tb_sbr_link_rx;
     end
   endfunction
 
+  // After a violation no further violation counts until the decoder is aligned
+  // again, by a sync or by an edge after two equal half-bits. The two half-bits
+  // must follow an edge seen after the violation, because the run that held the
+  // violation may end on a bit boundary.
+  function automatic void model_decode_violation();
+    d_mode     = D_HUNT;
+    d_run_seen = 1'b0;
+    model_violation();
+  endfunction
+
+  function automatic void model_hunt(logic level, bit changed);
+    if (!changed) return;
+    if (!level && d_run >= 3 && d_run <= 4) begin
+      d_mode      = D_CODE;
+      d_count     = 0;
+      d_code_bits = 0;
+    end else if (d_run_seen && d_run == 2) begin
+      d_mode  = D_DATA;
+      d_count = 0;
+      model_bit(level);
+    end
+  endfunction
+
+  // aligned: halves counted from the bit boundary
+  function automatic void model_aligned(logic level);
+    d_halves[d_count] = level;
+    d_count++;
+    case (d_count)
+      1: ;
+      2: begin
+        if (d_halves[0] != d_halves[1]) begin
+          d_count = 0;
+          if (d_mode == D_DATA) begin
+            model_bit(level);
+          end else begin
+            d_code[d_code_bits] = level;
+            d_code_bits++;
+            if (d_code_bits == CODE_BITS) begin
+              d_mode = D_DATA;
+              model_symbol(d_code[4:0], ~^d_code);
+            end
+          end
+        end else if (!level) begin
+          model_decode_violation();
+        end
+      end
+      3: if (!level) model_decode_violation();
+      default: begin
+        if (level) begin
+          model_decode_violation();
+        end else begin
+          // a sync cuts the code word in progress, which is a code error
+          if (d_mode == D_CODE) model_symbol(5'h00, 1'b0);
+          d_mode      = D_CODE;
+          d_count     = 0;
+          d_code_bits = 0;
+        end
+      end
+    endcase
+  endfunction
+
+  // one half-bit as the driver puts it on the line, decided at its leading edge
+  function automatic void model_half(logic level);
+    bit changed;
+    if (!model_on) return;
+    model_lock_timer();
+    changed = (level != d_level);
+    if (d_mode == D_HUNT) model_hunt(level, changed);
+    else model_aligned(level);
+    if (changed) begin
+      d_run      = 1;
+      d_run_seen = 1'b1;
+    end else begin
+      d_run++;
+    end
+    d_level = level;
+    m_gap++;
+  endfunction
+
   // line encoder
   int line_q[$];
   real half_ns;
@@ -362,12 +448,10 @@ module tb_sbr_link_rx;
   endfunction
 
   function automatic void send_bit(logic value);
-    model_bit(value);
     enc_bit(value);
   endfunction
 
   function automatic void send_code(logic [5:0] code);
-    model_symbol(code[4:0], ~^code);
     enc_sync();
     for (int i = 0; i < CODE_BITS; i++) enc_bit(code[i]);
   endfunction
@@ -378,21 +462,15 @@ module tb_sbr_link_rx;
 
   // a bit with two low halves, seen as a violation at its mid-bit
   function automatic void send_violation();
-    model_violation();
     enc_half(1'b0);
     enc_half(1'b0);
   endfunction
 
   function automatic void send_quiet(int halves);
-    if (model_on) begin
-      model_violation();
-      model_elapse(halves / 2);
-    end
     for (int i = 0; i < halves; i++) enc_half(1'b0);
   endfunction
 
   function automatic void send_full(bit value);
-    m_full = value;
     line_q.push_back(value ? ITEM_FULL_ON : ITEM_FULL_OFF);
   endfunction
 
@@ -484,6 +562,7 @@ module tb_sbr_link_rx;
         case (item)
           0, 1: begin
             level = item[0];
+            model_half(level);
             if (flip_next || (flip_ppm != 0 && (rnd() % 1_000_000) < flip_ppm)) begin
               level = ~level;
               flip_next = 1'b0;
@@ -493,6 +572,7 @@ module tb_sbr_link_rx;
             #(half_ns);
           end
           ITEM_FULL_ON, ITEM_FULL_OFF: begin
+            m_full     = (item == ITEM_FULL_ON);
             full_value = (item == ITEM_FULL_ON);
             full_due   = FULL_DELAY;
           end
@@ -731,12 +811,27 @@ module tb_sbr_link_rx;
     send_probe(1'b1);
     checkpoint("loss of lock inside a packet");
 
-    // a long hunt after a violation ends in loss of lock
+    // data after a violation re-aligns the decoder and holds the lock
     send_symbol(SYM_START);
     send_flit(make_header(3));
     for (int i = 0; i < 3; i++) send_bit(1'b1);
     send_violation();
     for (int i = 0; i < 28 + 32 * 2; i++) send_bit(rnd() % 2 == 1);
+    send_symbol(SYM_END);
+    send_probe(1'b1);
+    send_symbol(SYM_IDLE);
+    send_probe(1'b1);
+    send_packet(1);
+    checkpoint("re-alignment on data after a violation");
+
+    // a violation that ends on an edge, then ones, which never show two equal
+    // half-bits, so the hunt ends in loss of lock
+    send_symbol(SYM_START);
+    send_flit(make_header(3));
+    send_bit(1'b0);
+    enc_half(1'b1);
+    enc_half(1'b1);
+    for (int i = 0; i < 28 + 32 * 2; i++) send_bit(1'b1);
     send_symbol(SYM_END);
     send_probe(1'b0);
     send_symbol(SYM_IDLE);
@@ -855,7 +950,6 @@ module tb_sbr_link_rx;
     send_symbol(SYM_START);
     send_flit(make_header(1));
     for (int i = 0; i < 6; i++) send_bit(rnd() % 2 == 1);
-    model_violation();
     enc_sync();
     enc_bit(1'b0);
     enc_bit(1'b0);
@@ -881,7 +975,6 @@ module tb_sbr_link_rx;
     send_symbol(SYM_START);
     send_flit(make_header(1));
     for (int i = 0; i < 5; i++) send_bit(rnd() % 2 == 1);
-    model_symbol(5'h00, 1'b0);
     enc_sync();
     enc_bit(1'b1);
     send_symbol(SYM_TOKEN);
@@ -890,7 +983,6 @@ module tb_sbr_link_rx;
     send_symbol(SYM_END);
     enc_sync();
     enc_bit(1'b1);
-    model_symbol(5'h00, 1'b0);
     send_symbol(SYM_IDLE);
     send_packet(0);
     checkpoint("code word cut by a sync");

@@ -197,7 +197,9 @@ module tb_credit;
     if (stop !== m_stopped) fail($sformatf("stop %0b, model %0b", stop, m_stopped));
     if (marker_req !== m_request)
       fail($sformatf("marker request %0b, model %0b", marker_req, m_request));
-    if (marker_id !== m_id) fail($sformatf("marker id %0b, model %0b", marker_id, m_id));
+    // the id only has a meaning while a marker may be sent
+    if (m_request && marker_id !== !m_id)
+      fail($sformatf("marker id %0b, model %0b", marker_id, !m_id));
     if (insert_valid !== (which != INS_NONE))
       fail($sformatf("insert valid %0b, model %s", insert_valid, which.name()));
     if (insert_valid && which != INS_NONE && insert_info !== model_info(which)) begin
@@ -346,8 +348,8 @@ module tb_credit;
     rack_hit = rx_rack && m_outstanding && rx_rack_id == m_id;
     model_step();
     model_starve(credits_before, request_before, outstanding_before, up_before, rack_hit);
-    // every new marker request takes a new id
-    if (!request_before && m_request) m_id = !m_id;
+    // every marker sent takes the next id
+    if (marker_sent) m_id = !m_id;
     @(negedge clk);
   endtask
 
@@ -379,18 +381,19 @@ module tb_credit;
   endtask
 
   // bring the send side up: marker out, then RACK(id, free)
-  task automatic train(input int free);
+  task automatic train(input int free, input bit first = 0);
     clear_inputs();
     locked = 1;
     step();
     step();
     if (!marker_req) fail("no training marker");
+    if (first && marker_id !== 1'b1) fail("first marker after reset does not carry id 1");
     marker_sent = 1;
     step();
     clear_inputs();
     idle(20);
     rx_rack      = 1;
-    rx_rack_id   = marker_id;
+    rx_rack_id   = m_id;
     rx_rack_free = RACK_FREE_W'(free);
     step();
     clear_inputs();
@@ -400,9 +403,10 @@ module tb_credit;
 
   task automatic directed();
     int waited;
+    bit last_id;
 
     // training
-    train(4);
+    train(4, 1);
 
     // tokens saturate at the depth
     flit_sent = 1;
@@ -435,12 +439,12 @@ module tb_credit;
     step();
     clear_inputs();
     rx_rack      = 1;
-    rx_rack_id   = !marker_id;
+    rx_rack_id   = !m_id;
     rx_rack_free = 4;
     step();
     clear_inputs();
     rx_rack      = 1;
-    rx_rack_id   = marker_id;
+    rx_rack_id   = m_id;
     rx_rack_free = 3;
     step();
     clear_inputs();
@@ -465,7 +469,7 @@ module tb_credit;
     step();
     clear_inputs();
     rx_rack      = 1;
-    rx_rack_id   = marker_id;
+    rx_rack_id   = m_id;
     rx_rack_free = 4;
     step();
     clear_inputs();
@@ -521,7 +525,7 @@ module tb_credit;
     step();
     clear_inputs();
     rx_rack      = 1;
-    rx_rack_id   = marker_id;
+    rx_rack_id   = m_id;
     rx_rack_free = 0;
     step();
     clear_inputs();
@@ -537,10 +541,44 @@ module tb_credit;
     step();
     clear_inputs();
     rx_rack      = 1;
-    rx_rack_id   = marker_id;
+    rx_rack_id   = m_id;
     rx_rack_free = 4;
     step();
     clear_inputs();
+
+    // a request dropped unsent by a loss of lock takes no id
+    last_id = m_id;
+    rx_rreq = 1;
+    step();
+    clear_inputs();
+    step();
+    if (!marker_req) fail("RREQ did not request a resync");
+    locked = 0;
+    idle(3);
+    if (marker_req) fail("marker request survived the loss of lock");
+    clear_inputs();
+    locked = 1;
+    step();
+    step();
+    if (!marker_req) fail("no training marker after the loss of lock");
+    if (marker_id !== !last_id) fail("marker after a dropped request reuses the last id");
+    marker_sent = 1;
+    step();
+    clear_inputs();
+    rx_rack      = 1;
+    rx_rack_id   = last_id;
+    rx_rack_free = 4;
+    step();
+    clear_inputs();
+    step();
+    if (up) fail("RACK with the id of the marker before the loss of lock was taken");
+    rx_rack      = 1;
+    rx_rack_id   = !last_id;
+    rx_rack_free = 4;
+    step();
+    clear_inputs();
+    step();
+    if (!up || credits != 4) fail("training after a dropped request did not bring the side up");
 
     // lock loss
     locked = 0;
@@ -584,7 +622,7 @@ module tb_credit;
           end
           default: begin
             rx_rack = 1;
-            rx_rack_id = ($urandom_range(3) == 0) ? !marker_id : marker_id;
+            rx_rack_id = ($urandom_range(3) == 0) ? !m_id : m_id;
             rx_rack_free = RACK_FREE_W'($urandom_range(BUF_DEPTH));
           end
         endcase
