@@ -84,9 +84,11 @@ def main():
     tests = dict(line.split() for line in (ROOT / options.test_map).read_text().splitlines()
                  if line.strip() and not line.startswith("#"))
     rows = TABLE.read_text().splitlines() if TABLE.exists() else [
+        "# deliberate test bugs: dv/mutants/run.py applies each row to a copy of rtl/, never to the design",
         "id\tfile\tline\toperator\told\tnew\ttest"]
-    taken = {(row.split("\t")[1], row.split("\t")[2]) for row in rows[1:]}
-    next_id = len(rows)
+    data = [row for row in rows if not row.startswith("#")][1:]
+    taken = {(row.split("\t")[1], row.split("\t")[2]) for row in data}
+    next_id = len(data) + 1
 
     pools = {"control": [], "data": []}
     for file in options.files:
