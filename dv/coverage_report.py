@@ -25,6 +25,11 @@ COVER_PAGES = ("v_user", "v_covergroup")
 BLOCK_COMMENTS = {"block"}
 
 
+def folder_name(test):
+    # one build a file list and top, since one top may be built from several lists
+    return test["top"] + "." + re.sub(r"[^A-Za-z0-9]+", "_", test["filelist"])
+
+
 def build(test, folder, extra):
     environment = dict(os.environ)
     environment["VERILATOR_EXTRA"] = " ".join([BUILD_OPTIONS] + extra)
@@ -72,7 +77,7 @@ def run_all(options, tests, out):
         for test in tests:
             key = (test["filelist"], test["top"])
             if key not in builds:
-                builds[key] = pool.submit(build, test, objects / test["top"], extra_all + extra[test["top"]])
+                builds[key] = pool.submit(build, test, objects / folder_name(test), extra_all + extra[test["top"]])
         # a testbench's tests start as soon as its own build is done
         runs = {}
         for future in concurrent.futures.as_completed(builds.values()):
@@ -89,7 +94,7 @@ def run_all(options, tests, out):
                     continue
                 data = datas / f"{test['name']}.dat"
                 log = logs / f"{test['name']}.log"
-                runs[pool.submit(run, test, objects / test["top"], data, log, options.timeout)] = test["name"]
+                runs[pool.submit(run, test, objects / folder_name(test), data, log, options.timeout)] = test["name"]
         for future in concurrent.futures.as_completed(runs):
             name = runs[future]
             status[name] = future.result()
