@@ -399,3 +399,36 @@ that reach it.
    * - APB access in the first cycle after each hub's reset
      - ``c_first_access_hub1`` to ``_hub3`` (by HUB_ID)
      - ``apb_first_cycle``
+
+Planned tests
+-------------
+
+These cases come from the design review and belong to units that are not
+built yet. Each becomes a chain test when its unit lands.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - case
+     - test
+   * - DR1
+     - repair, then a second run with the same faults; the second run must repair again and write the same record; also a run from random repair-latch contents
+   * - DR2
+     - a SHIFT_LOAD to the bank in commit answers BUSY and the segment model receives exactly the staged pattern
+   * - DR3
+     - SHIFT_READ then SHIFT_LOAD of the same chunk while the upstream port is held busy by a downstream response; the read returns the old data
+   * - DR4
+     - two commits back to back; the second gets BUSY, its retry after completion succeeds, each segment sees exactly one update
+   * - DR5
+     - power-off during the first pass, the chain shift, the re-run and a commit, and a watchdog expiry mid-run; every select, update and acknowledge falls within 64 cycles and the test bus and chain stay quiet after it
+   * - DR6
+     - power-off during a re-run then reload; a record write during a run is refused; a valid reload raises memory-ready within the chain time; a reload with a bad entry falls back to BIST
+   * - DR8
+     - boot of eight 2,048 x 32 instances with every instance repaired, within 174,032 cycles from wake to memory-ready
+   * - R1
+     - load and commit a bank, then load every chunk but one and commit again; the second commit answers NOT_READY, also after a power-off abort
+   * - R2
+     - a SHIFT_LOAD with a bad CRC naming the bank that holds unread capture data; a later SHIFT_READ returns the capture data
+   * - R3
+     - a reload whose chain check fails; no update pulse, nothing copied to the live state, and a BIST run follows
