@@ -103,4 +103,4 @@ on eight cores.
 | the worst synthesis path starts at `i_rst_n`, 70 ps of slack | valid and ready are gated by the reset so that no port accepts a transfer in the first cycle of reset |
 | the formal proof of the credit counter is bounded to 16 steps, and the Murphi credit model uses a two-flit buffer | full proofs did not finish; see `doc/formal.rst` and `doc/protocol_models.rst` |
 | coverage and formal runs are not yet part of CI | they join once every unit runs at the top level; `make coverage` and `make formal` run them |
-| Verilator starts every test from random register contents, Poppy from unknown values; Poppy is not run from a random two-state start | the random start is covered by Verilator only |
+| Verilator starts every test from random register contents and the second simulator from unknown values; the second simulator is not run from a random two-state start | the random start is covered by Verilator only |
