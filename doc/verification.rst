@@ -219,9 +219,9 @@ exclusion.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured on the present RTL with every test of the
-regression list except ``unit_link_rx`` and ``unit_credit``, which fail at
-present and so write no data.
+The figures below are from ``make coverage`` on the present RTL with every
+test of the regression list. ``sbr_apb.sv``, ``sbr_top.sv`` and ``sbr_pkg.sv``
+hold no line or branch coverage point.
 
 .. list-table::
    :header-rows: 1
@@ -246,8 +246,8 @@ present and so write no data.
      - 10 of 10
      - 4 of 4
    * - ``sbr_link_rx.sv``
-     - 149 of 154 (96.8%)
-     - 57 of 59 (96.6%)
+     - 154 of 154
+     - 59 of 59
    * - ``sbr_link_tx.sv``
      - 101 of 101
      - 25 of 25
@@ -273,17 +273,21 @@ present and so write no data.
      - 7 of 7
      - 2 of 2
    * - total
-     - 844 of 849 (99.4%)
-     - 397 of 399 (99.5%)
+     - 849 of 849 (100%)
+     - 399 of 399 (100%)
 
-The two branches left in ``sbr_link_rx.sv`` are framing errors that only
-``unit_link_rx`` reaches: a boundary symbol other than END right after the
-trailer, and END outside a packet. Three exclusions apply. Two are the
-``default`` arms of the packet state ``case``, which the six named states
-never reach. The third is the clear arm of the error counter function in
-``sbr_link_port.sv``, whose count the open simulator loses because the arm
-ends in ``return``. Its block count exceeds its ``else`` count whenever
-``LINK_CTRL`` clears the counters, so the arm does run.
+Three exclusions apply. Two are the ``default`` arms of the packet state
+``case`` in ``sbr_link_rx.sv``, which the six named states never reach. The
+third is the clear arm of the error counter function in ``sbr_link_port.sv``,
+whose count the open simulator loses because the arm ends in ``return``. Its
+block count exceeds its ``else`` count whenever ``LINK_CTRL`` clears the
+counters, so the arm does run.
+
+Cover points not reached at the top level in that run: a reset of the third
+hub while traffic passes through it (``c_reset_busy_hub3``), and the response
+codes BUSY, ABORTED, NOT_READY, NO_POWER and REFUSED. The first needs a chain
+test that resets hub 2 under traffic; the codes belong to units not built
+yet, except REFUSED, which ``unit_engine`` reaches.
 
 Cover points
 ------------
