@@ -8,15 +8,15 @@ firmware, a shared test bus to the domain's SRAM instances, a serial repair
 chain and a scan interface to up to 64 segments.
 
 ```
-             +------------------------------ sbr_top ------------------------------+
- i_up_rx --->| link port (up) --> rx buffer --> router --> link port (dn) tx       |---> o_dn_tx
- o_up_tx <---| link port (up) tx <-- response merge <-- rx buffer <-- link port (dn)|<--- i_dn_rx
-             |                          ^            |                             |
-             |                          |            v                             |
-             |                 response builder <-- command engine <--> registers <--> APB
-             |                                                                     |
-             |        march BIST <--> repair chain <--> sequencer  (not built yet) |
-             +---------------------------------------------------------------------+
+              +----------------------------- sbr_top -----------------------------+
+ i_up_rx ---->| up port rx --> buffer --> router ---------------> dn port tx      |----> o_dn_tx
+ o_up_tx <----| up port tx <-- response merge <-- buffer <------- dn port rx      |<---- i_dn_rx
+              |                    ^                |                             |
+              |                    |                v                             |
+              |            response builder <-- command engine <--> registers <---+---- APB
+              |                                                                   |
+              |   not built yet: commit engine, march BIST, repair, sequencer     |
+              +-------------------------------------------------------------------+
 ```
 
 The interface, the packet format and the register map are specified in
