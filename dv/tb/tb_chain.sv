@@ -142,6 +142,9 @@ module tb_chain;
 
   tb_chain_monitor #(.HALF_NS(4.0 * HUB1_PERIOD_NS)) mon_up1 (.i_wire(up1_tx));
 
+  // hub 1 toward hub 2
+  tb_chain_monitor #(.HALF_NS(4.0 * HUB1_PERIOD_NS)) mon_dn1 (.i_wire(dn1_tx));
+
   // whether the first XOFF of hub 0 toward hub 1 met an answer of hub 1 in progress
   bit xoff_probe = 1'b0;
   bit xoff_in_packet = 1'b0;
@@ -1756,6 +1759,416 @@ module tb_chain;
     end
   endtask
 
+  // reset of hub 1 or 2 while commands to it, or through it, are on the wires or in its buffers
+
+  localparam int unsigned BUSY_RESET_CYCLES = 900;
+  localparam int unsigned BUSY_PROBE_CYCLES = 300;
+  localparam int unsigned BUSY_START_OFFSET = 300;
+  localparam int unsigned BUSY_ATTEMPT_CYCLES = 16_000;
+  localparam int unsigned BUSY_MAX_ATTEMPTS = 12;
+  localparam int unsigned BUSY_BACKOFF_CYCLES = 512;
+  localparam int unsigned BUSY_BEFORE = 4;
+  localparam int unsigned BUSY_AFTER = 6;
+
+  bit busy_trigger = 1'b0;
+  int unsigned busy_start_count;
+  bit busy_probe = 1'b0;
+  bit busy_hold = 1'b0;
+  bit busy_down = 1'b0;
+  bit busy_first_req = 1'b0;
+  bit busy_first_done = 1'b0;
+  word_t busy_first_cmd[$];
+  bit busy_links_back = 1'b0;
+  longint unsigned busy_links_at = 0;
+
+  function automatic int unsigned busy_wire_starts(int unsigned target);
+    return (target == 1) ? mon_dn0.n_start : mon_dn1.n_start;
+  endfunction
+
+  // the answer over a fully trained chain; the model's own link state is left as it was
+  function automatic void busy_model(word_t cmd[$], bit commit, output word_t rsp[$]);
+    bit saved[NUM_HUBS];
+    int unsigned hub;
+    for (int h = 0; h < NUM_HUBS; h++) begin
+      saved[h] = hw_dn_tx_up[h];
+      hw_dn_tx_up[h] = (h != LAST_HUB);
+    end
+    model_command(cmd, commit, hub, rsp);
+    for (int h = 0; h < NUM_HUBS; h++) hw_dn_tx_up[h] = saved[h];
+  endfunction
+
+  function automatic void busy_next_cmd(int unsigned h, bit write, output word_t cmd[$]);
+    int unsigned addr;
+    case ($urandom_range(
+        3
+    ))
+      0: addr = REG_IRQ_ENABLE;
+      1: addr = REG_MARCH_LEN;
+      default: addr = REG_MARCH_ELEM0 + $urandom_range(7);
+    endcase
+    if (write) write_cmd(cmd, h, addr, $urandom, model_seq_expected(h));
+    else if ($urandom_range(3) == 0) read_cmd(cmd, h, REG_SEQ_STATE, $urandom_range(255));
+    else read_cmd(cmd, h, addr, $urandom_range(255));
+  endfunction
+
+  // the reset itself, timed from the write to the target entering the wire into it
+  task automatic busy_reset(int unsigned target);
+    int unsigned prev = target - 1;
+    logic [31:0] data_prev;
+    logic [31:0] data_hub;
+    longint unsigned released;
+    bit err;
+    bit ok;
+    wait (busy_trigger);
+    // for hub 1 the write follows the command to hub 2 on the same wire
+    while (busy_wire_starts(target) < busy_start_count + NUM_HUBS - target) @(posedge clk_ref);
+    ref_cycles(BUSY_START_OFFSET);
+    note($sformatf("reset_busy_hub%0d: reset asserted with a write on its upstream wire", target));
+    reset_hub_begin(target);
+    busy_down = 1'b1;
+
+    // neighbours have lost lock by now
+    repeat (BUSY_PROBE_CYCLES) hub_edge(target);
+    busy_probe = 1'b1;
+    // only the port facing the reset hub; the other one may be carrying answers
+    apb_read(prev, REG_LINK_STATUS, data_prev, err);
+    if (data_prev[12:8] !== 5'd0)
+      fail($sformatf(
+           "reset_busy_hub%0d: hub %0d LINK_STATUS %08h, downstream port not DOWN",
+           target,
+           prev,
+           data_prev
+           ));
+    if (target < LAST_HUB) begin
+      apb_read(target + 1, REG_LINK_STATUS, data_hub, err);
+      if (data_hub[4:0] !== 5'd0)
+        fail($sformatf(
+             "reset_busy_hub%0d: hub %0d LINK_STATUS %08h, upstream port not DOWN",
+             target,
+             target + 1,
+             data_hub
+             ));
+    end
+    repeat (BUSY_RESET_CYCLES - BUSY_PROBE_CYCLES) hub_edge(target);
+    busy_hold = 1'b1;
+    reset_hub_end(target);
+    released = ref_cycle;
+
+    // reset values, before any packet can reach the hub
+    check_seq_state(target, "after a reset under traffic");
+    apb_check_read(target, REG_IRQ_ENABLE, "IRQ_ENABLE after reset");
+    apb_check_read(target, REG_MARCH_LEN, "MARCH_LEN after reset");
+    apb_check_read(target, REG_BOOT_CTRL, "BOOT_CTRL after reset");
+    apb_check_read(target, REG_LINK_CTRL, "LINK_CTRL after reset");
+    for (int e = 0; e < 8; e++)
+      apb_check_read(target, REG_MARCH_ELEM0 + e, "MARCH_ELEM after reset");
+
+    // a command in the first cycle both send sides toward and from the hub are up
+    forever begin
+      apb_read(prev, REG_LINK_STATUS, data_prev, err);
+      apb_read(target, REG_LINK_STATUS, data_hub, err);
+      if (data_prev[9] && data_hub[1]) break;
+      if (ref_cycle - released > LINK_TIMEOUT) begin
+        fail($sformatf("reset_busy_hub%0d: links not up again", target));
+        break;
+      end
+    end
+    note($sformatf(
+         "reset_busy_hub%0d: links up %0d cycles after reset", target, ref_cycle - released));
+    model_links_up(prev);
+    model_links_up(target);
+    read_cmd(busy_first_cmd, target, REG_SEQ_STATE, 8'h5a);
+    busy_first_req = 1'b1;
+    wait (busy_first_done);
+    busy_hold = 1'b0;
+    wait_links_after_reset(target, ok);
+    if (!ok) fail($sformatf("reset_busy_hub%0d: links not trained again", target));
+    busy_links_at   = ref_cycle;
+    busy_links_back = 1'b1;
+  endtask
+
+  task automatic test_reset_busy(int unsigned target);
+    word_t cmd[NUM_HUBS][$];
+    word_t last_rsp[NUM_HUBS][$];
+    bit pending[NUM_HUBS];
+    bit executed[NUM_HUBS];
+    bit is_write[NUM_HUBS];
+    bit across[NUM_HUBS];
+    int unsigned attempts[NUM_HUBS];
+    longint unsigned sent_at[NUM_HUBS];
+    longint unsigned due_at[NUM_HUBS];
+    int unsigned done_before[NUM_HUBS];
+    int unsigned done_after[NUM_HUBS];
+    bit probe_sent[NUM_HUBS];
+    bit probe_no_route[NUM_HUBS];
+    int unsigned early[NUM_HUBS];
+    bit first_sent = 1'b0;
+    longint unsigned first_at = 0;
+    word_t first_rsp[$];
+    int unsigned retries = 0;
+    int unsigned no_routes = 0;
+    int unsigned late = 0;
+    int unsigned bad_rx = 0;
+    int unsigned seq_err_zero = 0;
+    int unsigned mems[NUM_HUBS] = '{HUB0_MEMS, HUB1_MEMS, HUB2_MEMS};
+    word_t got_words[$];
+    int unsigned status;
+    bit got;
+    string reason;
+    void'($urandom(target));
+    busy_first_done = 1'b0;
+
+    // a sequence number above 0 on every hub, so that 0 can only come from the reset
+    for (int h = 0; h < NUM_HUBS; h++) expect_write(h, REG_IRQ_ENABLE, 32'h1b, "IRQ_ENABLE ");
+    for (int h = 0; h < NUM_HUBS; h++) begin
+      pending[h] = 1'b0;
+      done_before[h] = 0;
+      done_after[h] = 0;
+      probe_sent[h] = 1'b0;
+      probe_no_route[h] = 1'b0;
+      across[h] = 1'b0;
+      early[h] = 0;
+    end
+
+    fork
+      busy_reset(target);
+    join_none
+
+    while (!failed) begin
+      bit all_done = 1'b1;
+      bit armed = 1'b1;
+
+      // arm the reset once the hubs at and behind the target are quiet
+      for (int h = 0; h < NUM_HUBS; h++) armed &= done_before[h] >= BUSY_BEFORE;
+      if (armed && !busy_trigger) begin
+        bit quiet = 1'b1;
+        for (int h = target; h < NUM_HUBS; h++) quiet &= !pending[h];
+        if (quiet) begin
+          busy_start_count = busy_wire_starts(target);
+          // for hub 1 the command to hub 2 goes first, so it is inside hub 1 at the reset
+          for (int h = LAST_HUB; h >= int'(target); h--) begin
+            busy_next_cmd(h, h == target || ($urandom_range(1) == 1), cmd[h]);
+            is_write[h] = hdr_opcode(cmd[h][0]) == OP_REG_WRITE;
+            pending[h]  = 1'b1;
+            executed[h] = 1'b0;
+            attempts[h] = 1;
+            sent_at[h]  = ref_cycle;
+            due_at[h]   = ref_cycle + BUSY_ATTEMPT_CYCLES;
+            across[h]   = 1'b1;
+            early[h]++;
+            send(cmd[h]);
+          end
+          busy_trigger = 1'b1;
+        end
+      end
+
+      // new commands, writes and reads in turn
+      for (int h = 0; h < NUM_HUBS; h++) begin
+        if (!pending[h] && !(armed && !busy_trigger && h >= target) &&
+            !(busy_trigger && !busy_first_done) && done_after[h] < BUSY_AFTER) begin
+          busy_next_cmd(h, ((done_before[h] + done_after[h]) % 2) == 0, cmd[h]);
+          is_write[h] = hdr_opcode(cmd[h][0]) == OP_REG_WRITE;
+          pending[h]  = 1'b1;
+          executed[h] = 1'b0;
+          attempts[h] = 0;
+          due_at[h]   = ref_cycle;
+          across[h]   = busy_trigger && !busy_links_back && h >= target;
+        end
+      end
+
+      // the probe: every hub at or behind the target, once the neighbours dropped the link
+      if (busy_probe && !probe_sent[target]) begin
+        for (int h = target; h < NUM_HUBS; h++) begin
+          if (!pending[h]) begin
+            busy_next_cmd(h, 1'b0, cmd[h]);
+            is_write[h] = 1'b0;
+            pending[h]  = 1'b1;
+            executed[h] = 1'b0;
+            attempts[h] = 0;
+          end
+          probe_sent[h] = 1'b1;
+          due_at[h] = ref_cycle;
+          across[h] = 1'b1;
+        end
+      end
+
+      // the first command after the links came back, ahead of everything else
+      if (busy_first_req && !first_sent) begin
+        send(busy_first_cmd);
+        busy_model(busy_first_cmd, 1'b0, first_rsp);
+        first_sent = 1'b1;
+        first_at   = ref_cycle;
+      end
+      if (first_sent && !busy_first_done && ref_cycle - first_at > RSP_TIMEOUT) begin
+        fail($sformatf(
+             "reset_busy_hub%0d: command %s in the first cycle the links were up never answered",
+             target,
+             show(
+                 busy_first_cmd
+             )
+             ));
+        busy_first_done = 1'b1;
+      end
+
+      // send and resend on the tester's own timeout; from the arming of the reset until the
+      // first command after it only the probes go out, the one to the target first
+      for (int k = 0; k < NUM_HUBS; k++) begin
+        int unsigned h = (target + k) % NUM_HUBS;
+        if (pending[h] && ref_cycle >= due_at[h] &&
+            !(busy_trigger && !busy_first_done && !(probe_sent[h] && !busy_hold))) begin
+          if (attempts[h] >= BUSY_MAX_ATTEMPTS) begin
+            fail($sformatf(
+                 "reset_busy_hub%0d: hub %0d command %s unanswered after %0d attempts",
+                 target,
+                 h,
+                 show(
+                     cmd[h]
+                 ),
+                 attempts[h]
+                 ));
+            pending[h] = 1'b0;
+            continue;
+          end
+          if (attempts[h] > 0) retries++;
+          attempts[h]++;
+          sent_at[h] = ref_cycle;
+          due_at[h]  = ref_cycle + BUSY_ATTEMPT_CYCLES;
+          if (busy_trigger && !busy_links_back && h >= target) begin
+            early[h]++;
+            note($sformatf(
+                 "reset_busy_hub%0d: attempt %0d of %s to hub %0d",
+                 target,
+                 attempts[h],
+                 show(
+                     cmd[h]
+                 ),
+                 h
+                 ));
+          end
+          send(cmd[h]);
+        end
+      end
+
+      for (int h = 0; h < NUM_HUBS; h++) all_done &= !pending[h] && done_after[h] >= BUSY_AFTER;
+      if (all_done && busy_links_back && busy_first_done) break;
+
+      pop_rsp(got_words, status, got, 16);
+      if (!got) continue;
+      if (status != ST_GOOD) begin
+        bad_rx++;
+        continue;
+      end
+      begin
+        int unsigned from = NUM_HUBS;
+        int unsigned code = got_words[0][27:24];
+        bit ok = 1'b0;
+        if (busy_trigger && !busy_links_back)
+          note($sformatf("reset_busy_hub%0d: answer %s", target, show(got_words)));
+        for (int h = 0; h < NUM_HUBS; h++) if (got_words[0][31:28] == cfg_hub_id[h]) from = h;
+
+        if (from != NUM_HUBS && code == RSP_NO_ROUTE && got_words.size() == 1) begin
+          // NO_ROUTE names the hub that gave up and the hops still to go
+          int unsigned dest = from + got_words[0][3:0];
+          bit allowed = busy_down && dest >= target && dest < NUM_HUBS &&
+              (from == target - 1 || (from == target && dest > target));
+          // only a packet sent before the links were seen up again may be refused
+          if (allowed) allowed = early[dest] > 0;
+          if (allowed) early[dest]--;
+          if (!allowed) begin
+            fail($sformatf(
+                 "reset_busy_hub%0d: NO_ROUTE %s with the links up", target, show(got_words)));
+          end else if (pending[dest] && got_words[0][19:12] == hdr_seq(cmd[dest][0])) begin
+            no_routes++;
+            if (from == target - 1 && probe_sent[dest]) probe_no_route[dest] = 1'b1;
+            // try again soon, the packet was not executed
+            due_at[dest] = ref_cycle + BUSY_BACKOFF_CYCLES;
+          end else begin
+            late++;
+          end
+          continue;
+        end
+
+        if (first_sent && !busy_first_done && from == target) begin
+          if (rsp_matches(first_rsp, got_words, '1, reason)) begin
+            busy_model(busy_first_cmd, 1'b1, first_rsp);
+            busy_first_done = 1'b1;
+            continue;
+          end
+        end
+
+        if (from != NUM_HUBS && pending[from]) begin
+          word_t expect_words[$];
+          if (is_write[from] && executed[from]) expect_words = {seq_cached_for(cmd[from])};
+          else busy_model(cmd[from], 1'b0, expect_words);
+          ok = rsp_matches(expect_words, got_words, '1, reason);
+          if (ok) begin
+            busy_model(cmd[from], 1'b1, expect_words);
+            if (is_write[from] && from == target && across[from] && attempts[from] > 1 &&
+                code == RSP_SEQ_ERR && got_words[0][7:0] == 8'h00 && hdr_seq(
+                    cmd[from][0]
+                ) != 0)
+              seq_err_zero++;
+            pending[from]  = 1'b0;
+            last_rsp[from] = got_words;
+            if (busy_links_back) done_after[from]++;
+            else if (!busy_trigger) done_before[from]++;
+          end
+        end
+        if (!ok) begin
+          if (from != NUM_HUBS && last_rsp[from].size() > 0 && rsp_matches(
+                  last_rsp[from], got_words, '1, reason
+              )) begin
+            late++;
+          end else begin
+            fail($sformatf(
+                 "reset_busy_hub%0d: response %s not acceptable for %s (%s)",
+                 target,
+                 show(
+                     got_words
+                 ),
+                 (from != NUM_HUBS && pending[from]) ? show(
+                     cmd[from]
+                 ) : "no pending command",
+                 reason
+                 ));
+          end
+        end
+      end
+    end
+    note($sformatf(
+         "reset_busy_hub%0d: %0d retries, %0d NO_ROUTE answers, %0d late, %0d bad packets, %0d SEQ_ERR 0",
+         target,
+         retries,
+         no_routes,
+         late,
+         bad_rx,
+         seq_err_zero
+         ));
+
+    // every expected event happened
+    if (seq_err_zero == 0)
+      fail($sformatf(
+           "reset_busy_hub%0d: no retry across the reset got SEQ_ERR with expected 0", target));
+    if (!probe_no_route[target])
+      fail($sformatf(
+           "reset_busy_hub%0d: hub %0d sent no NO_ROUTE for hub %0d while it was in reset",
+           target,
+           target - 1,
+           target
+           ));
+
+    // nothing ran twice: the final state matches the model on every hub
+    ref_cycles(2048);
+    for (int h = 0; h < NUM_HUBS; h++) begin
+      check_seq_state(h, "at the end");
+      apb_check_read(h, REG_IRQ_ENABLE, "IRQ_ENABLE at the end");
+      apb_check_read(h, REG_MARCH_LEN, "MARCH_LEN at the end");
+      for (int e = 0; e < 8; e++) apb_check_read(h, REG_MARCH_ELEM0 + e, "MARCH_ELEM at the end");
+      apb_check_read(h, REG_LINK_STATUS, "LINK_STATUS at the end");
+      expect_ping(h);
+    end
+  endtask
+
   // packet and apb on one register; the packet goes first, apb sees two wait states
   task automatic test_apb_collide();
     localparam int unsigned TRIES = 16;
@@ -2196,6 +2609,8 @@ module tb_chain;
         "reset_hub0": test_reset_hub(0);
         "reset_hub1": test_reset_hub(1);
         "reset_hub2": test_reset_hub(2);
+        "reset_busy_hub1": test_reset_busy(1);
+        "reset_busy_hub2": test_reset_busy(2);
         "apb_collide": test_apb_collide();
         "apb_first_cycle": test_apb_first_cycle();
         "latency": test_latency();
