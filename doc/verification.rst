@@ -285,9 +285,11 @@ counters, so the arm does run.
 
 Cover points not reached at the top level in that run: a reset of the third
 hub while traffic passes through it (``c_reset_busy_hub3``), and the response
-codes BUSY, ABORTED, NOT_READY, NO_POWER and REFUSED. The first needs a chain
-test that resets hub 2 under traffic; the codes belong to units not built
-yet, except REFUSED, which ``unit_engine`` reaches.
+codes BUSY, ABORTED, NOT_READY, NO_POWER and REFUSED. The codes belong to units
+not built yet, except REFUSED, which ``unit_engine`` reaches. The tests
+``chain_reset_busy_hub1`` and ``chain_reset_busy_hub2`` were added after that
+run and reach ``c_reset_busy_hub2`` and ``c_reset_busy_hub3`` in a coverage run
+of those two tests alone.
 
 Cover points
 ------------
