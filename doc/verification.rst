@@ -176,8 +176,15 @@ Chain tests
      - XOFF from the tester and from hub 0's downstream stop bit, one meeting
        hub 1 in the middle of an answer
    * - ``reset_hub0`` to ``reset_hub2``
-     - one hub reset alone in mid-traffic, its neighbours answering NO_ROUTE
-       for it, and a PING as soon as its upstream link is UP again
+     - one hub reset alone after a quiet spell between commands, its
+       neighbours answering NO_ROUTE for it, and a PING as soon as its
+       upstream link is UP again
+   * - ``reset_busy_hub1``, ``reset_busy_hub2``
+     - hub 1 or hub 2 reset while a write to it (and, for hub 1, a command
+       through it) is on the wires or in its buffer: NO_ROUTE from the hub
+       before it, reset values, the interrupted write's retry answered SEQ_ERR
+       with expected 0, a read as soon as the links are up, and every hub's
+       registers and sequence state equal to the model at the end
    * - ``apb_collide``
      - APB transfers meeting packet accesses on the same register
    * - ``apb_first_cycle``
