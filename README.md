@@ -89,7 +89,7 @@ not measured yet.
 | boot repair of 8 x 2,048 x 32 | 174,032 cycles | not measured | none yet |
 | mutants killed | all 30, at most two waived | 30 of 30, none waived | `make mutants` |
 
-`make test` runs 64 tests under each simulator (128 runs) in about nine minutes
+`make test` runs 66 tests under each simulator (132 runs), and `.ci/run` takes about eight minutes
 on eight cores.
 
 ## Known issues
