@@ -249,7 +249,6 @@ module sbr_iae_cmd
   assign rsp_push = o_rsp_valid && i_rsp_ready;
 
   // command stream; the receive buffer may retag a waiting flit as a bad end
-  localparam flit_t RETAGGED_FLIT = '{data: '0, kind: KIND_END_BAD};
 
   assume_cmd_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -257,7 +256,7 @@ module sbr_iae_cmd
       i_cmd_no_route
   ) && (i_cmd_flit == $past(
       i_cmd_flit
-  ) || i_cmd_flit == RETAGGED_FLIT));
+  ) || i_cmd_flit == FLIT_CUT_END));
 
   // response request holds until queued
   assert_rsp_stable :

@@ -19,6 +19,9 @@ package sbr_pkg;
   // and clear when the packet was cut short (forward with ABORT)
   localparam int unsigned END_TRAILER_SEEN_BIT = 0;
 
+  // the bad end of a packet cut short, as the receive buffer writes it over a waiting entry
+  localparam flit_t FLIT_CUT_END = '{data: '0, kind: KIND_END_BAD};
+
   // line timing in hub cycles
   localparam int unsigned CYCLES_PER_BIT = 8;
   localparam int unsigned CYCLES_PER_HALF = 4;

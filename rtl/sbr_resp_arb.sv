@@ -89,7 +89,6 @@ module sbr_resp_arb
   end
 
 `ifndef SYNTHESIS
-  localparam flit_t RETAGGED_FLIT = '{data: '0, kind: KIND_END_BAD};
 
   logic local_take;
   logic fwd_take;
@@ -132,7 +131,7 @@ module sbr_resp_arb
     i_fwd_valid && !o_fwd_ready |=> i_fwd_valid
       && (i_fwd_flit == $past(
       i_fwd_flit
-  ) || i_fwd_flit == RETAGGED_FLIT));
+  ) || i_fwd_flit == FLIT_CUT_END));
 
   assume_fwd_lone_end_bad :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -143,7 +142,7 @@ module sbr_resp_arb
     o_up_valid && !i_up_ready |=> o_up_valid
       && (o_up_flit == $past(
       o_up_flit
-  ) || o_up_flit == RETAGGED_FLIT));
+  ) || o_up_flit == FLIT_CUT_END));
 
   // every output flit comes from exactly one source
   assert_one_source :
@@ -160,7 +159,7 @@ module sbr_resp_arb
 
   assert_packet_starts_with_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    up_take && !open_r |-> o_up_flit.kind == KIND_HEAD || o_up_flit == RETAGGED_FLIT);
+    up_take && !open_r |-> o_up_flit.kind == KIND_HEAD || o_up_flit == FLIT_CUT_END);
 
   // fairness, a waiting head gets the next grant
   assert_round_robin :

@@ -92,7 +92,6 @@ module sbr_router
   assign o_cmd_no_route = route_r == ROUTE_NO_ROUTE;
 
 `ifndef SYNTHESIS
-  localparam flit_t RETAGGED_FLIT = '{data: '0, kind: KIND_END_BAD};
 
   cmd_hdr_t dn_header;
   assign dn_header = cmd_hdr_t'(o_dn_flit.data);
@@ -102,7 +101,7 @@ module sbr_router
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     i_up_valid && !o_up_ready |=> i_up_valid && (i_up_flit == $past(
       i_up_flit
-  ) || i_up_flit == RETAGGED_FLIT));
+  ) || i_up_flit == FLIT_CUT_END));
 
   // only a lone END_BAD arrives outside a packet
   assume_up_lone_end_bad :
@@ -113,7 +112,7 @@ module sbr_router
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dn_valid && !i_dn_ready |=> o_dn_valid && (o_dn_flit == $past(
       o_dn_flit
-  ) || o_dn_flit == RETAGGED_FLIT));
+  ) || o_dn_flit == FLIT_CUT_END));
 
   assert_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -121,7 +120,7 @@ module sbr_router
       o_cmd_no_route
   ) && (o_cmd_flit == $past(
       o_cmd_flit
-  ) || o_cmd_flit == RETAGGED_FLIT));
+  ) || o_cmd_flit == FLIT_CUT_END));
 
   assert_one_destination :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_dn_valid && o_cmd_valid));

@@ -19,7 +19,6 @@ module sbr_rx_fifo
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam logic [PTR_W-1:0] LAST_SLOT = PTR_W'(DEPTH - 1);
   localparam logic [CREDIT_W-1:0] FULL_COUNT = CREDIT_W'(DEPTH);
-  localparam flit_t BAD_END = '{data: '0, kind: KIND_END_BAD};
 
   function automatic logic [PTR_W-1:0] advance(logic [PTR_W-1:0] ptr);
     return (ptr == LAST_SLOT) ? '0 : ptr + 1'b1;
@@ -50,7 +49,7 @@ module sbr_rx_fifo
   assign o_count = count_r;
 
   // the pending bad end is always older than any stored entry
-  assign o_flit = pending_r ? BAD_END : mem_r[read_ptr_r];
+  assign o_flit = pending_r ? FLIT_CUT_END : mem_r[read_ptr_r];
 
   assign read = o_valid && i_ready;
   assign read_entry = read && !pending_r;
@@ -64,7 +63,7 @@ module sbr_rx_fifo
   assign retag = i_abort && (count_nxt != '0);
   assign write = i_push || retag;
   assign write_slot = i_push ? write_ptr_r : retreat(write_ptr_r);
-  assign write_flit = retag ? BAD_END : i_push_flit;
+  assign write_flit = retag ? FLIT_CUT_END : i_push_flit;
 
   always_ff @(posedge i_clk) begin
     if (write) begin
