@@ -1,6 +1,8 @@
 module sbr_iae_cmd
   import sbr_pkg::*;
-(
+#(
+    parameter int unsigned NUM_SEGS = 32
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -27,8 +29,49 @@ module sbr_iae_cmd
     output logic      [ LEN_W-1:0] o_rsp_length,
     output seq_t                   o_rsp_seq,
     output logic      [ ARG_W-1:0] o_rsp_detail,
-    output logic      [FLIT_W-1:0] o_rsp_word
+    output logic      [FLIT_W-1:0] o_rsp_word,
+    output logic                   o_rsp_bank,
+    output logic      [ARG_CHUNK_W-1:0] o_rsp_chunk,
+
+    // verilator lint_off UNUSEDSIGNAL
+    input logic i_pwr_good,
+
+    output logic                    o_stage_req,
+    output logic                    o_stage_we,
+    output logic                    o_stage_bank,
+    output logic [STAGE_ADDR_W-1:0] o_stage_addr,
+    output logic [      FLIT_W-1:0] o_stage_wdata,
+    input  logic                    i_stage_grant,
+    input  logic [NUM_BANKS-1:0][FLIT_W-1:0] i_stage_rdata,
+
+    output logic                   o_commit_start,
+    output logic                   o_commit_bank,
+    output logic [  ARG_SEG_W-1:0] o_commit_seg,
+    output logic [SHIFT_LEN_W-1:0] o_commit_length,
+    output logic                   o_commit_capture,
+    input  logic                   i_commit_busy,
+    input  logic                   i_commit_bank,
+    input  logic [ARG_CHUNK_W-1:0] i_commit_last_chunk,
+    input  logic                   i_commit_done,
+    input  logic                   i_commit_abort,
+
+    input logic [NUM_BANKS-1:0] i_read_pending
+    // verilator lint_on UNUSEDSIGNAL
 );
+
+  // shift path ports, not driven yet
+  assign o_rsp_bank       = 1'b0;
+  assign o_rsp_chunk      = '0;
+  assign o_stage_req      = 1'b0;
+  assign o_stage_we       = 1'b0;
+  assign o_stage_bank     = 1'b0;
+  assign o_stage_addr     = '0;
+  assign o_stage_wdata    = '0;
+  assign o_commit_start   = 1'b0;
+  assign o_commit_bank    = 1'b0;
+  assign o_commit_seg     = '0;
+  assign o_commit_length  = '0;
+  assign o_commit_capture = 1'b0;
 
   localparam int unsigned ADDR_TOP_W = ARG_W - REG_ADDR_W;
 

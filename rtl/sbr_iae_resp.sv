@@ -21,8 +21,25 @@ module sbr_iae_resp
 
     output flit_t o_local_flit,
     output logic  o_local_valid,
-    input  logic  i_local_ready
+    input  logic  i_local_ready,
+
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                    i_rsp_bank,
+    input  logic [ ARG_CHUNK_W-1:0] i_rsp_chunk,
+    output logic [   NUM_BANKS-1:0] o_read_pending,
+    output logic                    o_stage_req,
+    output logic                    o_stage_bank,
+    output logic [STAGE_ADDR_W-1:0] o_stage_addr,
+    input  logic                    i_stage_grant,
+    input  logic [NUM_BANKS-1:0][FLIT_W-1:0] i_stage_rdata
+    // verilator lint_on UNUSEDSIGNAL
 );
+
+  // shift path ports, not driven yet
+  assign o_read_pending = '0;
+  assign o_stage_req    = 1'b0;
+  assign o_stage_bank   = 1'b0;
+  assign o_stage_addr   = '0;
 
   localparam int unsigned HDR_DEPTH = 2;
   localparam int unsigned HDR_COUNT_W = $clog2(HDR_DEPTH + 1);

@@ -137,6 +137,14 @@ package sbr_pkg;
   localparam int unsigned MAX_SHIFT_BITS = BANK_WORDS * FLIT_W;
   localparam int unsigned SHIFT_LEN_W = 13;
 
+  // staging store: one ram per bank, the bank's chunks in words 0 to 127 and
+  // its landing slot from word 128
+  localparam int unsigned STAGE_RAM_WORDS = 256;
+  localparam int unsigned STAGE_ADDR_W = 8;
+  localparam int unsigned BANK_WORD_W = 7;
+  localparam int unsigned CHUNK_WORD_W = 3;
+  localparam logic [STAGE_ADDR_W-1:0] LANDING_BASE = 8'd128;
+
   localparam int unsigned ARG_CHUNK_LSB = 0;
   localparam int unsigned ARG_CHUNK_W = 4;
   localparam int unsigned ARG_BANK_BIT = 4;
@@ -202,6 +210,38 @@ package sbr_pkg;
   localparam int unsigned IRQ_WATCHDOG = 2;
   localparam int unsigned IRQ_CHAIN = 3;
   localparam int unsigned IRQ_LINK = 4;
+
+  // sizes
+  localparam int unsigned MAX_MEMS = 16;
+  localparam int unsigned MEM_INDEX_W = 4;
+  localparam int unsigned MAX_SEGS = 64;
+  localparam int unsigned ROW_FIELD_W = 16;
+
+  // sequencer state and status bits, as read in SEQ_STATUS
+  typedef enum logic [2:0] {
+    SEQ_IDLE         = 3'd0,
+    SEQ_CHAIN_CLEAR  = 3'd1,
+    SEQ_FIRST_PASS   = 3'd2,
+    SEQ_REPAIR_CHAIN = 3'd3,
+    SEQ_RERUN        = 3'd4,
+    SEQ_RELOAD       = 3'd5,
+    SEQ_READY        = 3'd6,
+    SEQ_STOPPING     = 3'd7
+  } seq_state_e;
+
+  localparam int unsigned SEQ_STATUS_W = 16;
+  localparam int unsigned SEQ_STATUS_RUNNING = 4;
+  localparam int unsigned SEQ_STATUS_READY = 5;
+  localparam int unsigned SEQ_STATUS_CHAIN_FAIL = 6;
+  localparam int unsigned SEQ_STATUS_WDOG = 7;
+  localparam int unsigned SEQ_STATUS_FALLBACK = 8;
+
+  // repair chain operations: every enable off, the allocated instances, or the record
+  typedef enum logic [1:0] {
+    CHAIN_CLEAR     = 2'd0,
+    CHAIN_ALLOCATED = 2'd1,
+    CHAIN_RECORD    = 2'd2
+  } chain_mode_e;
 
   // repair allocator live state and record state
   typedef enum logic [2:0] {

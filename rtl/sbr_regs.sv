@@ -64,7 +64,6 @@ module sbr_regs
 );
 
   localparam int unsigned ROW_W = ADDR_W - MEM_COL_BITS;
-  localparam int unsigned MEM_INDEX_W = 4;
   localparam int unsigned ELEM_INDEX_W = 3;
   localparam int unsigned MEM_SEL_W = (NUM_MEMS > 1) ? $clog2(NUM_MEMS) : 1;
 

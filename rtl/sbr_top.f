@@ -12,6 +12,12 @@ rtl/sbr_router.sv
 rtl/sbr_resp_arb.sv
 rtl/sbr_iae_cmd.sv
 rtl/sbr_iae_resp.sv
+rtl/sbr_ram_sp.sv
+rtl/sbr_stage.sv
+rtl/sbr_iae_shift.sv
+rtl/sbr_bist.sv
+rtl/sbr_repair.sv
+rtl/sbr_seq.sv
 rtl/sbr_regs.sv
 rtl/sbr_apb.sv
 rtl/sbr_top.sv

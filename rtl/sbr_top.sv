@@ -4,10 +4,7 @@ module sbr_top
     parameter logic [3:0] HUB_ID = 4'd0,
     parameter int unsigned NUM_MEMS = 8,
     parameter int unsigned ADDR_W = 11,
-    // verilator lint_off UNUSEDPARAM
-    // instance sizes are used by the march engine, which is not built yet
     parameter int unsigned MEM_WORDS[NUM_MEMS] = '{default: 2048},
-    // verilator lint_on UNUSEDPARAM
     parameter int unsigned MEM_COL_BITS = 2,
     parameter int unsigned NUM_SEGS = 32
 ) (
@@ -34,9 +31,6 @@ module sbr_top
     output logic [        31:0]       o_tb_wdata,
     output logic                      o_tb_we,
     output logic [NUM_MEMS-1:0]       o_tb_sel,
-    // verilator lint_off UNUSEDSIGNAL
-    // read by the march engine, the repair chain and the commit engine,
-    // which are not built yet
     input  logic [NUM_MEMS-1:0][31:0] i_tb_rdata,
     output logic                      o_rep_shift,
     output logic                      o_rep_sdi,
@@ -48,7 +42,6 @@ module sbr_top
     output logic                      o_seg_update,
     output logic                      o_seg_tdi,
     input  logic [NUM_SEGS-1:0]       i_seg_tdo
-    // verilator lint_on UNUSEDSIGNAL
 );
 
   // upstream port streams
@@ -111,9 +104,7 @@ module sbr_top
   logic                                       dn_stop_req;
   logic                                       counters_clear;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // consumed by the sequencer, the march engine and the repair chain,
-  // which are not built yet
+  // run configuration and record
   logic                                       pwr_good;
   logic                                       wake_req;
   logic                                       boot_reload;
@@ -125,7 +116,68 @@ module sbr_top
   march_elem_t    [MARCH_MAX_ELEMS-1:0]       march;
   logic           [       NUM_MEMS-1:0][ 2:0] record_state;
   logic           [       NUM_MEMS-1:0][15:0] record_row;
-  // verilator lint_on UNUSEDSIGNAL
+
+  // shift path
+  logic                                       rsp_bank;
+  logic           [    ARG_CHUNK_W-1:0]       rsp_chunk;
+  logic           [      NUM_BANKS-1:0]       read_pending;
+  logic                                       cmd_stage_req;
+  logic                                       cmd_stage_we;
+  logic                                       cmd_stage_bank;
+  logic           [   STAGE_ADDR_W-1:0]       cmd_stage_addr;
+  logic           [         FLIT_W-1:0]       cmd_stage_wdata;
+  logic                                       cmd_stage_grant;
+  logic                                       shift_stage_req;
+  logic                                       shift_stage_we;
+  logic           [   STAGE_ADDR_W-1:0]       shift_stage_addr;
+  logic           [         FLIT_W-1:0]       shift_stage_wdata;
+  logic                                       shift_stage_grant;
+  logic                                       resp_stage_req;
+  logic                                       resp_stage_bank;
+  logic           [   STAGE_ADDR_W-1:0]       resp_stage_addr;
+  logic                                       resp_stage_grant;
+  logic           [      NUM_BANKS-1:0][31:0] stage_rdata;
+  logic                                       commit_start;
+  logic                                       commit_bank;
+  logic           [      ARG_SEG_W-1:0]       commit_seg;
+  logic           [    SHIFT_LEN_W-1:0]       commit_length;
+  logic                                       commit_capture;
+  logic                                       commit_busy;
+  logic                                       commit_active_bank;
+  logic           [    ARG_CHUNK_W-1:0]       commit_last_chunk;
+  logic                                       commit_done;
+  logic                                       commit_abort;
+
+  // memory side
+  logic                                       seq_running;
+  logic           [   SEQ_STATUS_W-1:0]       seq_status;
+  logic           [          IRQ_W-1:0]       seq_irq_events;
+  logic                                       record_write;
+  logic                                       seq_stop;
+  logic                                       seq_timeout;
+  logic                                       engine_stop;
+  logic                                       bist_start;
+  logic           [       NUM_MEMS-1:0]       bist_group;
+  logic                                       bist_busy;
+  logic                                       bist_done;
+  logic                                       bist_fail;
+  logic           [    MEM_INDEX_W-1:0]       bist_fail_mem;
+  logic           [ADDR_W-MEM_COL_BITS-1:0]   bist_fail_row;
+  logic                                       live_clear;
+  logic                                       live_rerun;
+  logic                                       pass_done;
+  logic                                       rerun_done;
+  logic                                       record_copy;
+  logic                                       chain_start;
+  chain_mode_e                                chain_mode;
+  logic                                       chain_busy;
+  logic                                       chain_done;
+  logic                                       chain_ok;
+  logic           [       NUM_MEMS-1:0][ 2:0] live_state;
+  logic           [       NUM_MEMS-1:0]       live_timeout;
+  logic           [       NUM_MEMS-1:0][15:0] live_row;
+  logic           [       NUM_MEMS-1:0]       live_allocated;
+  logic           [       NUM_MEMS-1:0]       live_unrepairable;
 
   // power controller inputs
   sbr_sync u_pwr_good_sync (
@@ -212,7 +264,9 @@ module sbr_top
   );
 
   // instrument access engine
-  sbr_iae_cmd u_iae_cmd (
+  sbr_iae_cmd #(
+      .NUM_SEGS(NUM_SEGS)
+  ) u_iae_cmd (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_cmd_flit        (cmd_flit),
@@ -235,7 +289,28 @@ module sbr_top
       .o_rsp_length      (rsp_length),
       .o_rsp_seq         (rsp_seq),
       .o_rsp_detail      (rsp_detail),
-      .o_rsp_word        (rsp_word)
+      .o_rsp_word        (rsp_word),
+      .o_rsp_bank        (rsp_bank),
+      .o_rsp_chunk       (rsp_chunk),
+      .i_pwr_good        (pwr_good),
+      .o_stage_req       (cmd_stage_req),
+      .o_stage_we        (cmd_stage_we),
+      .o_stage_bank      (cmd_stage_bank),
+      .o_stage_addr      (cmd_stage_addr),
+      .o_stage_wdata     (cmd_stage_wdata),
+      .i_stage_grant     (cmd_stage_grant),
+      .i_stage_rdata     (stage_rdata),
+      .o_commit_start    (commit_start),
+      .o_commit_bank     (commit_bank),
+      .o_commit_seg      (commit_seg),
+      .o_commit_length   (commit_length),
+      .o_commit_capture  (commit_capture),
+      .i_commit_busy     (commit_busy),
+      .i_commit_bank     (commit_active_bank),
+      .i_commit_last_chunk(commit_last_chunk),
+      .i_commit_done     (commit_done),
+      .i_commit_abort    (commit_abort),
+      .i_read_pending    (read_pending)
   );
 
   sbr_iae_resp #(
@@ -257,7 +332,69 @@ module sbr_top
       .i_rsp_word      (rsp_word),
       .o_local_flit    (local_flit),
       .o_local_valid   (local_valid),
-      .i_local_ready   (local_ready)
+      .i_local_ready   (local_ready),
+      .i_rsp_bank      (rsp_bank),
+      .i_rsp_chunk     (rsp_chunk),
+      .o_read_pending  (read_pending),
+      .o_stage_req     (resp_stage_req),
+      .o_stage_bank    (resp_stage_bank),
+      .o_stage_addr    (resp_stage_addr),
+      .i_stage_grant   (resp_stage_grant),
+      .i_stage_rdata   (stage_rdata)
+  );
+
+  // staging store and commit engine
+  sbr_stage u_stage (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cmd_req    (cmd_stage_req),
+      .i_cmd_we     (cmd_stage_we),
+      .i_cmd_bank   (cmd_stage_bank),
+      .i_cmd_addr   (cmd_stage_addr),
+      .i_cmd_wdata  (cmd_stage_wdata),
+      .o_cmd_grant  (cmd_stage_grant),
+      .i_shift_req  (shift_stage_req),
+      .i_shift_we   (shift_stage_we),
+      .i_shift_bank (commit_active_bank),
+      .i_shift_addr (shift_stage_addr),
+      .i_shift_wdata(shift_stage_wdata),
+      .o_shift_grant(shift_stage_grant),
+      .i_resp_req   (resp_stage_req),
+      .i_resp_bank  (resp_stage_bank),
+      .i_resp_addr  (resp_stage_addr),
+      .o_resp_grant (resp_stage_grant),
+      .o_rdata      (stage_rdata)
+  );
+
+  assign engine_stop = seq_stop || seq_timeout;
+
+  sbr_iae_shift #(
+      .NUM_SEGS(NUM_SEGS)
+  ) u_iae_shift (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (commit_start),
+      .i_start_bank   (commit_bank),
+      .i_start_seg    (commit_seg),
+      .i_start_length (commit_length),
+      .i_start_capture(commit_capture),
+      .i_stop         (engine_stop),
+      .o_busy         (commit_busy),
+      .o_bank         (commit_active_bank),
+      .o_last_chunk   (commit_last_chunk),
+      .o_done         (commit_done),
+      .o_abort        (commit_abort),
+      .o_ram_req      (shift_stage_req),
+      .o_ram_we       (shift_stage_we),
+      .o_ram_addr     (shift_stage_addr),
+      .o_ram_wdata    (shift_stage_wdata),
+      .i_ram_rdata    (stage_rdata[commit_active_bank]),
+      .o_seg_sel      (o_seg_sel),
+      .o_seg_capture  (o_seg_capture),
+      .o_seg_shift    (o_seg_shift),
+      .o_seg_update   (o_seg_update),
+      .o_seg_tdi      (o_seg_tdi),
+      .i_seg_tdo      (i_seg_tdo)
   );
 
   // registers and apb
@@ -281,7 +418,6 @@ module sbr_top
       .i_error  (apb_error)
   );
 
-  // sequencer and repair inputs held at their idle values until those units are built
   sbr_regs #(
       .HUB_ID      (HUB_ID),
       .NUM_MEMS    (NUM_MEMS),
@@ -312,12 +448,12 @@ module sbr_top
       .i_link_event      (up_link_event || dn_link_event),
       .i_seq_expected    (seq_expected),
       .i_seq_replay_valid(seq_replay_valid),
-      .i_irq_events      ('0),
-      .i_seq_running     (1'b0),
-      .i_seq_status      ('0),
-      .i_live_state      ({NUM_MEMS{MEM_NOT_RUN}}),
-      .i_live_timeout    ('0),
-      .i_live_row        ('0),
+      .i_irq_events      (seq_irq_events),
+      .i_seq_running     (seq_running),
+      .i_seq_status      (seq_status),
+      .i_live_state      (live_state),
+      .i_live_timeout    (live_timeout),
+      .i_live_row        (live_row),
       .o_up_stop_req     (up_stop_req),
       .o_dn_stop_req     (dn_stop_req),
       .o_counters_clear  (counters_clear),
@@ -330,38 +466,127 @@ module sbr_top
       .o_march           (march),
       .o_record_state    (record_state),
       .o_record_row      (record_row),
-      .i_record_load     (1'b0),
-      .i_record_state    ('0),
-      .i_record_row      ('0),
+      .i_record_load     (record_write),
+      .i_record_state    (live_state),
+      .i_record_row      (live_row),
       .o_irq             (o_irq)
   );
 
-  // sequencer outputs, not built yet
-  assign o_mem_ready   = 1'b0;
-  assign o_wake_ack    = 1'b0;
+  // memory side: sequencer, march engine, allocator and repair chain
+  sbr_seq #(
+      .NUM_MEMS    (NUM_MEMS),
+      .ADDR_W      (ADDR_W),
+      .MEM_WORDS   (MEM_WORDS),
+      .MEM_COL_BITS(MEM_COL_BITS)
+  ) u_seq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_wake_req    (wake_req),
+      .i_pwr_good    (pwr_good),
+      .o_wake_ack    (o_wake_ack),
+      .o_mem_ready   (o_mem_ready),
+      .i_boot_reload (boot_reload),
+      .i_start_run   (start_run),
+      .i_wdog_exp    (wdog_exp),
+      .i_record_state(record_state),
+      .i_record_row  (record_row),
+      .o_running     (seq_running),
+      .o_status      (seq_status),
+      .o_irq_events  (seq_irq_events),
+      .o_record_write(record_write),
+      .o_stop        (seq_stop),
+      .o_timeout     (seq_timeout),
+      .o_bist_start  (bist_start),
+      .o_bist_group  (bist_group),
+      .i_bist_busy   (bist_busy),
+      .i_bist_done   (bist_done),
+      .o_clear       (live_clear),
+      .o_rerun       (live_rerun),
+      .o_pass_done   (pass_done),
+      .o_rerun_done  (rerun_done),
+      .o_record_copy (record_copy),
+      .o_chain_start (chain_start),
+      .o_chain_mode  (chain_mode),
+      .i_chain_busy  (chain_busy),
+      .i_chain_done  (chain_done),
+      .i_chain_ok    (chain_ok),
+      .i_allocated   (live_allocated),
+      .i_unrepairable(live_unrepairable),
+      .i_live_state  (live_state)
+  );
 
-  // march engine test bus, not built yet
-  assign o_tb_addr     = '0;
-  assign o_tb_wdata    = '0;
-  assign o_tb_we       = 1'b0;
-  assign o_tb_sel      = '0;
+  sbr_bist #(
+      .NUM_MEMS    (NUM_MEMS),
+      .ADDR_W      (ADDR_W),
+      .MEM_WORDS   (MEM_WORDS),
+      .MEM_COL_BITS(MEM_COL_BITS)
+  ) u_bist (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (bist_start),
+      .i_group     (bist_group),
+      .i_drop      (live_unrepairable),
+      .i_stop      (engine_stop),
+      .i_march_len (march_len),
+      .i_march     (march),
+      .i_bg_solid  (bg_solid),
+      .i_bg_checker(bg_checker),
+      .o_busy      (bist_busy),
+      .o_done      (bist_done),
+      .o_fail      (bist_fail),
+      .o_fail_mem  (bist_fail_mem),
+      .o_fail_row  (bist_fail_row),
+      .o_tb_addr   (o_tb_addr),
+      .o_tb_wdata  (o_tb_wdata),
+      .o_tb_we     (o_tb_we),
+      .o_tb_sel    (o_tb_sel),
+      .i_tb_rdata  (i_tb_rdata)
+  );
 
-  // repair chain, not built yet
-  assign o_rep_shift   = 1'b0;
-  assign o_rep_sdi     = 1'b0;
-  assign o_rep_update  = 1'b0;
-
-  // commit engine segment port, not built yet
-  assign o_seg_sel     = '0;
-  assign o_seg_capture = 1'b0;
-  assign o_seg_shift   = 1'b0;
-  assign o_seg_update  = 1'b0;
-  assign o_seg_tdi     = 1'b0;
+  sbr_repair #(
+      .NUM_MEMS    (NUM_MEMS),
+      .ADDR_W      (ADDR_W),
+      .MEM_WORDS   (MEM_WORDS),
+      .MEM_COL_BITS(MEM_COL_BITS)
+  ) u_repair (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_clear       (live_clear),
+      .i_rerun       (live_rerun),
+      .i_pass_done   (pass_done),
+      .i_rerun_done  (rerun_done),
+      .i_stop        (seq_stop),
+      .i_timeout     (seq_timeout),
+      .i_record_copy (record_copy),
+      .i_record_state(record_state),
+      .i_record_row  (record_row),
+      .i_fail        (bist_fail),
+      .i_fail_mem    (bist_fail_mem),
+      .i_fail_row    (bist_fail_row),
+      .i_chain_start (chain_start),
+      .i_chain_mode  (chain_mode),
+      .o_chain_busy  (chain_busy),
+      .o_chain_done  (chain_done),
+      .o_chain_ok    (chain_ok),
+      .o_live_state  (live_state),
+      .o_live_timeout(live_timeout),
+      .o_live_row    (live_row),
+      .o_allocated   (live_allocated),
+      .o_unrepairable(live_unrepairable),
+      .o_rep_shift   (o_rep_shift),
+      .o_rep_sdi     (o_rep_sdi),
+      .o_rep_update  (o_rep_update),
+      .i_rep_sdo     (i_rep_sdo)
+  );
 
 `ifndef SYNTHESIS
   // reset quiets the wires and the apb slave from its second cycle
   assert_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_up_tx && !o_dn_tx && !o_pready && !o_irq);
+
+  // the commit engine never waits for its staging port
+  assert_shift_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shift_stage_req |-> shift_stage_grant);
 
   assert_router_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dn_tx_valid |-> !cmd_valid);
