@@ -671,8 +671,22 @@ A SHIFT_LOAD has an effect only when its packet ends good. It then writes its
 eight payload words into the chunk, in order, sets the chunk's valid bit,
 clears the bank's aborted flag, and answers OK. If the bank's captured flag
 was set, the load first clears every valid bit of the bank and the captured
-flag. A load whose packet ends bad leaves the bank's data and flags exactly as
+flag. A load whose packet ends bad, and a load whose corrupted header named
+another bank, chunk or hub, leaves the data and flags of every bank exactly as
 they were.
+
+Each bank is held in its own 256 x 32 single-port RAM. Chunk c, word w is RAM
+word 8c + w, and words 128 to 135 are the bank's landing slot. A load writes
+its payload words into the landing slot of its bank as they arrive, and only
+when its packet ends good copies the slot into the chunk, one word read and
+one word written in turn, 16 cycles in all. The copy is part of the load's
+execution: the engine takes no further flit until the last word is written,
+and the bank's flags change before the next command is decoded. Landing
+writes, copies, the commit engine and capture reads for responses share each
+RAM's one port with exactly one owner per cycle. The rules above keep them
+apart, so none of them waits for another. Two RAMs are needed because both
+banks with their landing slots take 272 words, more than one 256-word macro,
+and eight landing words in flip-flops would not fit the flip-flop budget.
 
 SHIFT_COMMIT carries the shift length in bits in payload bits 12:0. After the
 sequence check it is answered at once: BUSY while the commit engine is active
