@@ -1,3 +1,4 @@
++incdir+dv/tb
 -f rtl/sbr_top.f
 dv/model/sbr_model.sv
 dv/bfm/sbr_wire.sv

@@ -2577,6 +2577,9 @@ module tb_chain;
     if (cycles[2] > 6000.0) fail($sformatf("latency through three hops %0.0f cycles", cycles[2]));
   endtask
 
+  `include "tests_shift.svh"
+  `include "tests_mem.svh"
+
   // test selection
 
   initial begin
@@ -2615,7 +2618,12 @@ module tb_chain;
         "apb_first_cycle": test_apb_first_cycle();
         "latency": test_latency();
         default: begin
-          if (test_name.len() > 6 && test_name.substr(0, 5) == "noise_") begin
+          bit found_shift;
+          bit found_mem;
+          run_shift_test(test_name, found_shift);
+          if (!found_shift) run_mem_test(test_name, found_mem);
+          if (found_shift || found_mem) begin
+          end else if (test_name.len() > 6 && test_name.substr(0, 5) == "noise_") begin
             seed = test_name.substr(6, test_name.len() - 1).atoi();
             test_noise(seed, (soak > 0) ? soak : 100);
           end else begin
