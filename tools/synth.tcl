@@ -1,5 +1,5 @@
 # gatesyn script: gatesyn tools/synth.tcl TOP OUT_DIR [NAME=VALUE ..]
-# reads rtl/sbr_top.f and syn/sbr_top.sdc from the current folder
+# reads rtl/sbr_top.f, syn/sbr_top.sdc and syn/sbr_top_synth.sdc from the current folder
 
 if {[llength $argv] < 2} {
   puts stderr "usage: gatesyn tools/synth.tcl TOP OUT_DIR \[NAME=VALUE ..\]"
@@ -20,6 +20,13 @@ foreach name {
   asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 } {
   read_liberty [file join $lib_dir $name]
+}
+
+# staging RAM macro, a black box with timing; read last because the first
+# library sets the time unit and this one is in nanoseconds
+set macro_libs [list [file join $lib_dir fakeram7_256x32.lib]]
+foreach path $macro_libs {
+  read_liberty $path
 }
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
@@ -51,6 +58,7 @@ foreach param $params {
 }
 read_rtl {*}$read_args {*}$sources
 read_sdc syn/sbr_top.sdc
+read_sdc syn/sbr_top_synth.sdc
 
 synthesize -removed [file join $out_dir removed.txt]
 
@@ -82,22 +90,31 @@ regexp {slack (-?[0-9.]+)} [read_text [file join $out_dir estimate.txt]] -> esti
 set failing [regexp -all -line {^Endpoint } [read_text [file join $out_dir failing_ends.txt]]]
 
 set registers [get_cells -filter "ref_name =~ DFF*"]
+set macros [get_cells -filter "ref_name =~ fakeram*"]
 set cell_count [llength [get_cells *]]
 set area 0.0
 foreach cell [get_cells *] {
   set area [expr {$area + [get_property $cell area]}]
 }
+set macro_area 0.0
+foreach cell $macros {
+  set macro_area [expr {$macro_area + [get_property $cell area]}]
+}
 
-# flops by top-level instance
-array set group_flops {}
+# flops by instance, counted into every level of the hierarchy above them
+array set instance_flops {}
 foreach cell $registers {
-  set name [get_full_name $cell]
-  set dot [string first . $name]
-  set group [expr {$dot > 0 ? [string range $name 0 [expr {$dot - 1}]] : "(top)"}]
-  if {[info exists group_flops($group)]} {
-    incr group_flops($group)
-  } else {
-    set group_flops($group) 1
+  set levels [lrange [split [get_full_name $cell] .] 0 end-1]
+  if {[llength $levels] == 0} {
+    set levels [list (top)]
+  }
+  for {set depth 1} {$depth <= [llength $levels]} {incr depth} {
+    set instance [join [lrange $levels 0 [expr {$depth - 1}]] .]
+    if {[info exists instance_flops($instance)]} {
+      incr instance_flops($instance)
+    } else {
+      set instance_flops($instance) 1
+    }
   }
 }
 
@@ -124,16 +141,20 @@ foreach clock [all_clocks] {
 }
 puts $report "cells               $cell_count"
 puts $report "flip-flops          [llength $registers]"
-puts $report [format "area                %.2f um2" $area]
-puts $report [format "worst setup slack   %.1f ps (ideal clock, wires by fan-out)" [worst_slack -max]]
+puts $report "macros              [llength $macros]"
+puts $report [format "area                %.2f um2 (%.2f um2 in macros)" $area $macro_area]
+puts $report [format "worst setup slack   %.1f ps (data paths, ideal clock, wires by fan-out)" [worst_slack -max]]
 puts $report "estimated slack     $estimate_slack ps (layout estimate, clock tree and port buffers)"
 puts $report "worst path start    $worst_start"
 puts $report "worst path end      $worst_end"
 puts $report [format "negative endpoints  %d (TNS %.1f ps)" $failing [total_negative_slack -max]]
+puts $report "reset paths         untimed until placement (syn/sbr_top_synth.sdc)"
 puts $report ""
 puts $report "flip-flops by instance"
-foreach group [lsort [array names group_flops]] {
-  puts $report [format "  %-20s %5d" $group $group_flops($group)]
+foreach instance [lsort [array names instance_flops]] {
+  set depth [llength [split $instance .]]
+  set label "[string repeat {  } $depth][lindex [split $instance .] end]"
+  puts $report [format "%-32s %5d" $label $instance_flops($instance)]
 }
 puts $report ""
 puts $report "register bits without a flop"
