@@ -116,14 +116,17 @@ module tb_sbr_link_rx;
 
   // crc from the packet format
   function automatic logic [15:0] crc_step(logic [15:0] crc, logic data);
+    /*verilator no_inline_task*/
     logic feedback;
     feedback = crc[15] ^ data;
     return {crc[14:0], 1'b0} ^ (feedback ? 16'h1021 : 16'h0000);
   endfunction
 
   function automatic logic [15:0] crc_word(logic [15:0] crc, logic [31:0] word);
+    /*verilator no_inline_task*/
     logic [15:0] value;
     value = crc;
+    /*verilator unroll_disable*/
     for (int i = 0; i < 32; i++) value = crc_step(value, word[i]);
     return value;
   endfunction
@@ -453,6 +456,7 @@ module tb_sbr_link_rx;
 
   function automatic void send_code(logic [5:0] code);
     enc_sync();
+    /*verilator unroll_disable*/
     for (int i = 0; i < CODE_BITS; i++) enc_bit(code[i]);
   endfunction
 
@@ -467,6 +471,7 @@ module tb_sbr_link_rx;
   endfunction
 
   function automatic void send_quiet(int halves);
+    /*verilator unroll_disable*/
     for (int i = 0; i < halves; i++) enc_half(1'b0);
   endfunction
 
@@ -485,6 +490,7 @@ module tb_sbr_link_rx;
   // a flit with an optional symbol before bit insert_at
   function automatic void send_flit(logic [31:0] word, int insert_at = -1,
                                     logic [4:0] info = SYM_TOKEN);
+    /*verilator unroll_disable*/
     for (int i = 0; i < FLIT_BITS; i++) begin
       if (i == insert_at) send_symbol(info);
       send_bit(word[i]);
