@@ -11,7 +11,7 @@ MUTANT_DRIVER := tools/sim_poppy.sh
 
 # structural checks of the elaborated design
 define elab_build
-	$(GATESYN) lint --top sbr_top --rules chip --no-latches $(2) -f rtl/sbr_top.f > $(BUILD)/elab/$(1).log 2>&1 || { cat $(BUILD)/elab/$(1).log; exit 1; }
+	$(GATESYN) lint --top sbr_top --rules chip --no-latches --ours tools/macro_ports.sv --empty-blackboxes $(2) -f rtl/sbr_top.f > $(BUILD)/elab/$(1).log 2>&1 || { cat $(BUILD)/elab/$(1).log; exit 1; }
 	@echo "elab $(1): clean"
 endef
 
