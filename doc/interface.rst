@@ -932,10 +932,11 @@ Each instance has a live state, readable in ``LIVE[i]``, and a row.
 
 A BIST run does the following:
 
-#. Every live state becomes NOT_RUN. The chain is loaded with every enable
-   off, checked and updated, so no repair left from an earlier run or from
-   power-up hides a fault. A chain check failure here makes every instance
-   UNREPAIRABLE and ends the run.
+#. Every live state becomes NOT_RUN, with row 0 and its timeout flag clear.
+   The chain is loaded with every enable off, checked and updated, so no
+   repair left from an earlier run or from power-up hides a fault. A chain
+   check failure here makes every instance UNREPAIRABLE and the run
+   completes at once as in the last step.
 #. First pass over every instance. The first failing row of an instance is
    allocated the spare (ALLOCATED with that row). Further fails in that row
    change nothing. A fail in another row makes the instance UNREPAIRABLE and
@@ -961,7 +962,8 @@ number of rows, the chain is loaded with the REPAIRED entries enabled,
 checked and updated, the record is copied into the live states, and the done
 interrupt is set. If an entry is invalid, or the chain check fails, nothing is
 copied, no update pulse is given, ``SEQ_STATUS[8]`` is set and a BIST run is
-made instead.
+made instead. A good reload sets only the done interrupt and leaves the record
+as it was.
 
 Boot and power sequencing
 -------------------------
@@ -977,10 +979,17 @@ When ``i_wake_req`` falls or ``i_pwr_good`` drops, within 64 cycles of the
 change at the synchronizer input the march, chain and commit engines stop with
 no chain or segment update pulse, every test bus select falls,
 ``o_mem_ready`` and ``o_wake_ack`` fall, and unfinished instances (NOT_RUN or
-ALLOCATED) return to NOT_RUN. The record is not written.
+ALLOCATED) return to NOT_RUN with row 0 and the timeout flag clear. The record
+is not written. An update pulse that falls in the cycles before the request
+has passed the synchronizer (at most 3 cycles after the change) is given,
+because the hub cannot see the request yet. ``SEQ_STATUS[4]`` stays set
+while the sequencer is stopping.
 
 A watchdog counts the cycles of a BIST run or reload and expires after
-2^n cycles, with n from ``BOOT_CTRL``. On expiry the same stop is taken,
+2^n cycles, with n from ``BOOT_CTRL``. It starts with the wake or the start
+bit, and a reload that falls back to a BIST run keeps counting. A final
+state keeps its timeout flag until the next run clears it or a reload copies
+the record. On expiry the same stop is taken,
 unfinished instances become UNREPAIRABLE with their timeout flag set, the
 watchdog interrupt is raised, and ``o_mem_ready`` rises as for a completed
 run. The record is not written.
