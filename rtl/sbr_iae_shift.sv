@@ -29,20 +29,262 @@ module sbr_iae_shift
     input  logic [    NUM_SEGS-1:0] i_seg_tdo
 );
 
-  // interface stub, replaced by the commit engine
-  assign o_busy        = 1'b0;
-  assign o_bank        = 1'b0;
-  assign o_last_chunk  = '0;
-  assign o_done        = 1'b0;
-  assign o_abort       = 1'b0;
-  assign o_ram_req     = 1'b0;
-  assign o_ram_we      = 1'b0;
-  assign o_ram_addr    = '0;
-  assign o_ram_wdata   = '0;
-  assign o_seg_sel     = '0;
-  assign o_seg_capture = 1'b0;
-  assign o_seg_shift   = 1'b0;
-  assign o_seg_update  = 1'b0;
-  assign o_seg_tdi     = 1'b0;
+  localparam int unsigned SEG_W = (NUM_SEGS > 1) ? $clog2(NUM_SEGS) : 1;
+  localparam int unsigned BIT_W = $clog2(FLIT_W);
+  localparam int unsigned INDEX_W = BANK_WORD_W + BIT_W;
+  localparam logic [BIT_W-1:0] READ_AHEAD_BIT = BIT_W'(FLIT_W - 1);
+  localparam logic [BIT_W-1:0] WRITE_BACK_BIT = BIT_W'(1);
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_READ,
+    ST_SELECT,
+    ST_CAPTURE,
+    ST_SHIFT,
+    ST_LAST,
+    ST_UPDATE,
+    ST_DONE,
+    ST_ABORT
+  } state_e;
+
+  state_e                   state_r;
+  state_e                   state_nxt;
+  logic                     bank_r;
+  logic                     capture_r;
+  logic   [      SEG_W-1:0] seg_r;
+  logic   [    INDEX_W-1:0] last_r;
+  logic   [    INDEX_W-1:0] index_r;
+  logic                     tdi_r;
+  logic                     tdi_nxt;
+  logic                     tdo_r;
+  logic   [     FLIT_W-2:0] captured_r;
+
+  logic                     load;
+  logic                     load_last;
+  logic                     shifting;
+  logic                     read_first;
+  logic                     read_ahead;
+  logic                     write_back;
+  logic                     write_final;
+  logic   [BANK_WORD_W-1:0] word;
+  logic   [      BIT_W-1:0] align;
+  logic   [     FLIT_W-1:0] keep_mask;
+
+  // bit index_r of the bank goes to tdi_r at the end of a load cycle,
+  // which is the cycle before its shift cycle
+  assign load = (state_r == ST_SELECT && !capture_r) || state_r == ST_CAPTURE
+      || state_r == ST_SHIFT;
+  assign load_last = (index_r == last_r);
+  assign shifting = (state_r == ST_SHIFT) || (state_r == ST_LAST);
+
+  // next state
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      ST_IDLE: begin
+        if (i_start) state_nxt = i_stop ? ST_ABORT : ST_READ;
+      end
+      ST_READ: state_nxt = ST_SELECT;
+      ST_SELECT, ST_CAPTURE, ST_SHIFT: begin
+        if (!load) state_nxt = ST_CAPTURE;
+        else state_nxt = load_last ? ST_LAST : ST_SHIFT;
+      end
+      ST_LAST: state_nxt = ST_UPDATE;
+      ST_UPDATE: state_nxt = ST_DONE;
+      ST_DONE, ST_ABORT: state_nxt = ST_IDLE;
+      default: state_nxt = ST_IDLE;
+    endcase
+    if (i_stop && o_busy && state_r != ST_DONE && state_r != ST_ABORT) begin
+      state_nxt = ST_ABORT;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r   <= ST_IDLE;
+      bank_r    <= 1'b0;
+      capture_r <= 1'b0;
+      seg_r     <= '0;
+      last_r    <= '0;
+      index_r   <= '0;
+      tdi_r     <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      tdi_r   <= tdi_nxt;
+      if (i_start && !o_busy) begin
+        bank_r    <= i_start_bank;
+        capture_r <= i_start_capture;
+        seg_r     <= SEG_W'(i_start_seg);
+        last_r    <= INDEX_W'(i_start_length - 1'b1);
+        index_r   <= '0;
+      end else if (load) begin
+        index_r <= index_r + 1'b1;
+      end
+    end
+  end
+
+  assign tdi_nxt = load && !i_stop && i_ram_rdata[index_r[BIT_W-1:0]];
+
+  // scan data return
+  always_ff @(posedge i_clk) begin
+    if (shifting) begin
+      tdo_r <= i_seg_tdo[seg_r];
+    end
+    captured_r <= {tdo_r, captured_r[FLIT_W-2:1]};
+  end
+
+  // staging ram: word 0 first, each next word two cycles before its first
+  // bit is loaded, and each word written back once its last bit has returned
+  assign read_first = (state_r == ST_READ);
+  assign read_ahead = load && index_r[BIT_W-1:0] == READ_AHEAD_BIT && !load_last;
+  assign write_back = shifting && index_r[BIT_W-1:0] == WRITE_BACK_BIT
+      && index_r[INDEX_W-1:BIT_W] != '0;
+  assign write_final = (state_r == ST_UPDATE);
+
+  always_comb begin
+    if (write_final) word = last_r[INDEX_W-1:BIT_W];
+    else if (write_back) word = index_r[INDEX_W-1:BIT_W] - 1'b1;
+    else if (read_ahead) word = index_r[INDEX_W-1:BIT_W] + 1'b1;
+    else word = '0;
+  end
+
+  assign o_ram_req = read_first || read_ahead || write_back || write_final;
+  assign o_ram_we = write_back || write_final;
+  assign o_ram_addr = {1'b0, word};
+
+  // The last word may be partly shifted. Its returned bits sit at the top of
+  // the capture register and are moved down to bit 0, and the bits above the
+  // length keep their loaded value, which the ram output still holds.
+  assign align = write_final ? ~last_r[BIT_W-1:0] : '0;
+  assign keep_mask = ~({FLIT_W{1'b1}} >> align);
+  assign o_ram_wdata = ({tdo_r, captured_r} >> align) | (i_ram_rdata & keep_mask);
+
+  // status
+  assign o_busy = (state_r != ST_IDLE);
+  assign o_bank = bank_r;
+  assign o_last_chunk = last_r[INDEX_W-1-:ARG_CHUNK_W];
+  assign o_done = (state_r == ST_DONE);
+  assign o_abort = (state_r == ST_ABORT);
+
+  // segment interface
+  always_comb begin
+    o_seg_sel = '0;
+    if (state_r inside {ST_SELECT, ST_CAPTURE, ST_SHIFT, ST_LAST, ST_UPDATE}) begin
+      o_seg_sel[seg_r] = 1'b1;
+    end
+  end
+
+  assign o_seg_capture = (state_r == ST_CAPTURE);
+  assign o_seg_shift = shifting;
+  assign o_seg_tdi = tdi_r;
+
+  // a stop in the update cycle takes the pulse back, so no segment ever
+  // updates in or after the cycle of a stop
+  assign o_seg_update = (state_r == ST_UPDATE) && !i_stop;
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (NUM_SEGS >= 1 && NUM_SEGS <= MAX_SEGS)
+    else $error("segment count out of range");
+    assert (ARG_CHUNK_W + CHUNK_WORD_W + BIT_W == INDEX_W)
+    else $error("bank bit index does not split into chunk, word and bit");
+  end
+
+  // shadow of the running commit
+  logic [SHIFT_LEN_W-1:0] check_length_r;
+  logic [SHIFT_LEN_W-1:0] check_shifts_r;
+  logic                   check_capture_r;
+  logic                   check_stopped_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_length_r  <= '0;
+      check_shifts_r  <= '0;
+      check_capture_r <= 1'b0;
+      check_stopped_r <= 1'b0;
+    end else if (i_start && !o_busy) begin
+      check_length_r  <= i_start_length;
+      check_shifts_r  <= '0;
+      check_capture_r <= i_start_capture;
+      check_stopped_r <= i_stop;
+    end else begin
+      if (o_seg_shift) check_shifts_r <= check_shifts_r + 1'b1;
+      if (i_stop && o_busy) check_stopped_r <= 1'b1;
+    end
+  end
+
+  a_start_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
+
+  a_start_arguments :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start |-> i_start_length >= 1 && i_start_length <= SHIFT_LEN_W'(MAX_SHIFT_BITS)
+        && 32'(i_start_seg) < NUM_SEGS);
+
+  a_busy_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> o_busy);
+
+  a_busy_until_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_busy && !o_done && !o_abort |=> o_busy);
+
+  a_end_leaves_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done || o_abort |=> !o_busy);
+
+  a_end_is_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done || o_abort |-> o_busy);
+
+  a_done_or_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_done && o_abort));
+
+  a_done_after_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> $past(o_seg_update));
+
+  a_abort_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_abort |-> check_stopped_r);
+
+  a_bank_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_busy && !o_done && !o_abort |=> $stable(
+      o_bank
+  ) && $stable(
+      o_last_chunk
+  ));
+
+  a_ram_only_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ram_req |-> o_busy);
+
+  a_select_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_seg_sel));
+
+  a_steps_need_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seg_shift || o_seg_capture || o_seg_update |-> o_seg_sel != '0);
+
+  a_select_only_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seg_sel != '0 |-> o_busy);
+
+  a_capture_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seg_capture |-> check_capture_r);
+
+  a_shift_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seg_shift |-> check_shifts_r < check_length_r);
+
+  a_shift_unbroken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seg_shift && !i_stop && check_shifts_r + 1'b1 < check_length_r |=> o_seg_shift);
+
+  a_update_after_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seg_update |-> check_shifts_r == check_length_r && !check_stopped_r);
+
+  a_no_update_at_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop |-> !o_seg_update);
+
+  a_quiet_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_stop && o_busy |=> o_seg_sel == '0 && !o_seg_shift && !o_seg_capture && !o_seg_update);
+`endif
 
 endmodule

@@ -10,14 +10,53 @@ module sbr_ram_sp #(
     output logic [        WIDTH-1:0] o_rdata
 );
 
-  logic [WIDTH-1:0] mem[WORDS];
+`ifdef SYNTHESIS
+  if (WORDS != 256 || WIDTH != 32) begin : g_no_macro
+    $error("no ASAP7 macro of this size");
+  end
+
+  logic [WIDTH-1:0] macro_rdata;
+  logic [WIDTH-1:0] hold_r;
+  logic             read_r;
+
+  fakeram7_256x32 u_macro (
+      .clk    (i_clk),
+      .ce_in  (i_en),
+      .we_in  (i_we),
+      .addr_in(i_addr),
+      .wd_in  (i_wdata),
+      .rd_out (macro_rdata)
+  );
+
+  // rd_out is not specified to hold after a write or an idle edge, so the
+  // data of the last read is kept here
+  always_ff @(posedge i_clk) begin
+    read_r <= i_en && !i_we;
+    if (read_r) begin
+      hold_r <= macro_rdata;
+    end
+  end
+
+  assign o_rdata = read_r ? macro_rdata : hold_r;
+`else
+  logic [WIDTH-1:0] mem_r[WORDS];
   logic [WIDTH-1:0] rdata_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_en && i_we) mem[i_addr] <= i_wdata;
-    if (i_en && !i_we) rdata_r <= mem[i_addr];
+    if (i_en && i_we) begin
+      mem_r[i_addr] <= i_wdata;
+    end
+    if (i_en && !i_we) begin
+      rdata_r <= mem_r[i_addr];
+    end
   end
 
   assign o_rdata = rdata_r;
+`endif
+
+`ifndef SYNTHESIS
+  a_known_access :
+  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}));
+`endif
 
 endmodule
