@@ -1,6 +1,9 @@
 rtl/sbr_pkg.sv
 rtl/sbr_iae_cmd.sv
 rtl/sbr_iae_resp.sv
+rtl/sbr_ram_sp.sv
+rtl/sbr_stage.sv
+rtl/sbr_iae_shift.sv
 rtl/sbr_regs.sv
 rtl/sbr_apb.sv
 dv/unit/engine/tb_engine.sv

@@ -97,7 +97,50 @@ module tb_engine
   logic [NUM_MEMS-1:0][15:0] record_row;
   logic irq;
 
-  sbr_iae_cmd u_cmd (
+  // shift path
+  localparam int unsigned SEG_LEN = MAX_SHIFT_BITS;
+
+  logic pwr_good;
+  logic stop;
+  logic rsp_bank;
+  logic [ARG_CHUNK_W-1:0] rsp_chunk;
+  logic [NUM_BANKS-1:0] read_pending;
+  logic cmd_stage_req;
+  logic cmd_stage_we;
+  logic cmd_stage_bank;
+  logic [STAGE_ADDR_W-1:0] cmd_stage_addr;
+  logic [FLIT_W-1:0] cmd_stage_wdata;
+  logic cmd_stage_grant;
+  logic shift_stage_req;
+  logic shift_stage_we;
+  logic [STAGE_ADDR_W-1:0] shift_stage_addr;
+  logic [FLIT_W-1:0] shift_stage_wdata;
+  logic shift_stage_grant;
+  logic resp_stage_req;
+  logic resp_stage_bank;
+  logic [STAGE_ADDR_W-1:0] resp_stage_addr;
+  logic resp_stage_grant;
+  logic [NUM_BANKS-1:0][FLIT_W-1:0] stage_rdata;
+  logic commit_start;
+  logic commit_bank;
+  logic [ARG_SEG_W-1:0] commit_seg;
+  logic [SHIFT_LEN_W-1:0] commit_length;
+  logic commit_capture;
+  logic commit_busy;
+  logic commit_active_bank;
+  logic [ARG_CHUNK_W-1:0] commit_last_chunk;
+  logic commit_done;
+  logic commit_abort;
+  logic [NUM_SEGS-1:0] seg_sel;
+  logic seg_capture;
+  logic seg_shift;
+  logic seg_update;
+  logic seg_tdi;
+  logic [NUM_SEGS-1:0] seg_tdo;
+
+  sbr_iae_cmd #(
+      .NUM_SEGS(NUM_SEGS)
+  ) u_cmd (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_cmd_flit        (cmd_flit),
@@ -120,7 +163,28 @@ module tb_engine
       .o_rsp_length      (req_length),
       .o_rsp_seq         (req_seq),
       .o_rsp_detail      (req_detail),
-      .o_rsp_word        (req_word)
+      .o_rsp_word        (req_word),
+      .o_rsp_bank        (rsp_bank),
+      .o_rsp_chunk       (rsp_chunk),
+      .i_pwr_good        (pwr_good),
+      .o_stage_req       (cmd_stage_req),
+      .o_stage_we        (cmd_stage_we),
+      .o_stage_bank      (cmd_stage_bank),
+      .o_stage_addr      (cmd_stage_addr),
+      .o_stage_wdata     (cmd_stage_wdata),
+      .i_stage_grant     (cmd_stage_grant),
+      .i_stage_rdata     (stage_rdata),
+      .o_commit_start    (commit_start),
+      .o_commit_bank     (commit_bank),
+      .o_commit_seg      (commit_seg),
+      .o_commit_length   (commit_length),
+      .o_commit_capture  (commit_capture),
+      .i_commit_busy     (commit_busy),
+      .i_commit_bank     (commit_active_bank),
+      .i_commit_last_chunk(commit_last_chunk),
+      .i_commit_done     (commit_done),
+      .i_commit_abort    (commit_abort),
+      .i_read_pending    (read_pending)
   );
 
   sbr_iae_resp #(
@@ -142,7 +206,66 @@ module tb_engine
       .i_rsp_word      (req_word),
       .o_local_flit    (rsp_flit),
       .o_local_valid   (rsp_valid),
-      .i_local_ready   (rsp_ready)
+      .i_local_ready   (rsp_ready),
+      .i_rsp_bank      (rsp_bank),
+      .i_rsp_chunk     (rsp_chunk),
+      .o_read_pending  (read_pending),
+      .o_stage_req     (resp_stage_req),
+      .o_stage_bank    (resp_stage_bank),
+      .o_stage_addr    (resp_stage_addr),
+      .i_stage_grant   (resp_stage_grant),
+      .i_stage_rdata   (stage_rdata)
+  );
+
+  sbr_stage u_stage (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_cmd_req    (cmd_stage_req),
+      .i_cmd_we     (cmd_stage_we),
+      .i_cmd_bank   (cmd_stage_bank),
+      .i_cmd_addr   (cmd_stage_addr),
+      .i_cmd_wdata  (cmd_stage_wdata),
+      .o_cmd_grant  (cmd_stage_grant),
+      .i_shift_req  (shift_stage_req),
+      .i_shift_we   (shift_stage_we),
+      .i_shift_bank (commit_active_bank),
+      .i_shift_addr (shift_stage_addr),
+      .i_shift_wdata(shift_stage_wdata),
+      .o_shift_grant(shift_stage_grant),
+      .i_resp_req   (resp_stage_req),
+      .i_resp_bank  (resp_stage_bank),
+      .i_resp_addr  (resp_stage_addr),
+      .o_resp_grant (resp_stage_grant),
+      .o_rdata      (stage_rdata)
+  );
+
+  sbr_iae_shift #(
+      .NUM_SEGS(NUM_SEGS)
+  ) u_shift (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_start        (commit_start),
+      .i_start_bank   (commit_bank),
+      .i_start_seg    (commit_seg),
+      .i_start_length (commit_length),
+      .i_start_capture(commit_capture),
+      .i_stop         (stop),
+      .o_busy         (commit_busy),
+      .o_bank         (commit_active_bank),
+      .o_last_chunk   (commit_last_chunk),
+      .o_done         (commit_done),
+      .o_abort        (commit_abort),
+      .o_ram_req      (shift_stage_req),
+      .o_ram_we       (shift_stage_we),
+      .o_ram_addr     (shift_stage_addr),
+      .o_ram_wdata    (shift_stage_wdata),
+      .i_ram_rdata    (stage_rdata[commit_active_bank]),
+      .o_seg_sel      (seg_sel),
+      .o_seg_capture  (seg_capture),
+      .o_seg_shift    (seg_shift),
+      .o_seg_update   (seg_update),
+      .o_seg_tdi      (seg_tdi),
+      .i_seg_tdo      (seg_tdo)
   );
 
   sbr_regs #(
@@ -543,11 +666,13 @@ module tb_engine
     bit end_bad;
     bit no_route;
     bit lone;
+    bit head_busy;
   } command_t;
 
   typedef struct {
     rsp_hdr_t hdr;
     logic [31:0] words[MAX_PAYLOAD];
+    bit [MAX_PAYLOAD-1:0] unknown;
     int unsigned body;
   } response_t;
 
@@ -561,12 +686,271 @@ module tb_engine
   int unsigned code_count[16];
   response_t last_response;
 
+  // staging and segment model
+
+  typedef struct {
+    int unsigned seg;
+    logic bank;
+    logic [SHIFT_LEN_W-1:0] length;
+    logic capture;
+    logic [SEG_LEN-1:0] prior;
+  } start_t;
+
+  typedef struct {
+    int unsigned seg;
+    logic [SEG_LEN-1:0] value;
+  } update_t;
+
+  typedef struct {
+    bit busy_seen;
+    bit idle_seen;
+  } judge_t;
+
+  // banks as the specification describes them; unknown words are not compared
+  logic [31:0] m_data[NUM_BANKS][BANK_WORDS];
+  bit m_known[NUM_BANKS][BANK_WORDS];
+  bit [CHUNKS_PER_BANK-1:0] m_valid[NUM_BANKS];
+  bit m_captured[NUM_BANKS];
+  bit m_aborted[NUM_BANKS];
+
+  // segments of the environment, each 4,096 bits long
+  logic [SEG_LEN-1:0] seg_reg[NUM_SEGS];
+  logic [SEG_LEN-1:0] seg_capture_value[NUM_SEGS];
+
+  start_t start_q[$];
+  update_t update_seen_q[$];
+  update_t update_expected_q[$];
+  judge_t judge_q[$];
+  judge_t judge_now;
+  bit judge_open = 0;
+  bit head_busy_now = 0;
+  rsp_code_e got_code;
+  int unsigned starts = 0;
+  int unsigned updates_checked = 0;
+  int unsigned commits_ok = 0;
+  int unsigned busy_answers = 0;
+
+  function automatic void shift_reset();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      m_valid[b] = '0;
+      m_captured[b] = 0;
+      m_aborted[b] = 0;
+      // the staging ram keeps its words, but a copy cut by the reset leaves a chunk half written
+      for (int w = 0; w < BANK_WORDS; w++) m_known[b][w] = 0;
+    end
+    start_q.delete();
+    update_seen_q.delete();
+    update_expected_q.delete();
+    judge_q.delete();
+    judge_open = 0;
+  endfunction
+
+  // a commit stopped by the sequencer: no done, so the valid bits stay clear
+  function automatic void shift_abort(bit bank);
+    m_valid[bank] = '0;
+    m_captured[bank] = 0;
+    m_aborted[bank] = 1;
+    for (int w = 0; w < BANK_WORDS; w++) m_known[bank][w] = 0;
+    update_expected_q.delete();
+    update_seen_q.delete();
+  endfunction
+
+  function automatic void match_updates();
+    update_t seen;
+    update_t expected;
+    while (update_seen_q.size() > 0 && update_expected_q.size() > 0) begin
+      seen = update_seen_q.pop_front();
+      expected = update_expected_q.pop_front();
+      if (seen.seg != expected.seg) fail($sformatf("update of segment %0d, expected %0d", seen.seg,
+                                                   expected.seg));
+      else if (seen.value !== expected.value)
+        fail($sformatf("segment %0d updated with wrong data", seen.seg));
+      updates_checked++;
+    end
+  endfunction
+
+  // the segments: capture, shift toward bit 0, update
+  for (genvar s = 0; s < NUM_SEGS; s++) begin : g_seg_tdo
+    assign seg_tdo[s] = seg_reg[s][0];
+  end
+
+  always @(posedge clk) begin
+    if ((seg_sel & (seg_sel - 1'b1)) != '0) fail("segment select not one-hot");
+    if ((seg_capture || seg_shift || seg_update) && seg_sel == '0)
+      fail("segment step without a select");
+    for (int s = 0; s < NUM_SEGS; s++) begin
+      if (seg_sel[s]) begin
+        if (seg_capture) seg_reg[s] <= seg_capture_value[s];
+        else if (seg_shift) seg_reg[s] <= {seg_tdi, seg_reg[s][SEG_LEN-1:1]};
+        else if (seg_update) begin
+          update_seen_q.push_back('{seg: s, value: seg_reg[s]});
+          match_updates();
+        end
+      end
+    end
+  end
+
+  // segment state when a commit starts, before the engine touches it
+  always @(posedge clk) begin
+    start_t st;
+    if (rst_n && commit_start) begin
+      st.seg = commit_seg;
+      st.bank = commit_bank;
+      st.length = commit_length;
+      st.capture = commit_capture;
+      if (commit_seg >= NUM_SEGS) fail("commit started on a segment out of range");
+      else st.prior = commit_capture ? seg_capture_value[commit_seg] : seg_reg[commit_seg];
+      start_q.push_back(st);
+      starts++;
+    end
+  end
+
+  // commit engine activity from the end of each good packet to its response
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      judge_q.delete();
+      judge_open = 0;
+    end else begin
+      if (cmd_valid && cmd_ready && cmd_flit.kind == KIND_END_GOOD) begin
+        judge_open = 1;
+        judge_now = '{busy_seen: 0, idle_seen: 0};
+      end
+      if (judge_open) begin
+        if (commit_busy) judge_now.busy_seen = 1;
+        else judge_now.idle_seen = 1;
+      end
+      if (req_valid && req_ready) begin
+        judge_q.push_back(judge_now);
+        judge_open = 0;
+      end
+    end
+  end
+
+  function automatic rsp_code_e commit_check(command_t c);
+    bit bank = c.hdr.arg[ARG_COMMIT_BANK_BIT];
+    int unsigned seg = c.hdr.arg[ARG_SEG_W-1:0];
+    int unsigned length = c.words[0][SHIFT_LEN_W-1:0];
+    int unsigned last;
+    if (seg >= NUM_SEGS) return RSP_BAD_ADDR;
+    if (length == 0 || length > MAX_SHIFT_BITS) return RSP_BAD_LEN;
+    if (!pwr_good) return RSP_NO_POWER;
+    if (m_captured[bank]) return RSP_NOT_READY;
+    last = (length - 1) / (WORDS_PER_CHUNK * 32);
+    for (int chunk = 0; chunk <= last; chunk++) if (!m_valid[bank][chunk]) return RSP_NOT_READY;
+    return RSP_OK;
+  endfunction
+
+  // an accepted commit: the bank takes the segment's bits, the segment the bank's
+  function automatic void commit_apply(command_t c);
+    bit bank = c.hdr.arg[ARG_COMMIT_BANK_BIT];
+    int unsigned seg = c.hdr.arg[ARG_SEG_W-1:0];
+    int unsigned length = c.words[0][SHIFT_LEN_W-1:0];
+    bit capture = c.hdr.arg[ARG_CAPTURE_BIT];
+    int unsigned last = (length - 1) / (WORDS_PER_CHUNK * 32);
+    start_t st;
+    logic [SEG_LEN-1:0] after;
+    bit known = 1;
+    commits_ok++;
+    if (start_q.size() == 0) begin
+      fail("accepted commit without a start of the commit engine");
+      return;
+    end
+    st = start_q.pop_front();
+    if (st.seg != seg || st.bank !== bank || st.length !== 13'(length) || st.capture !== capture)
+      fail($sformatf("commit started with seg %0d bank %0b length %0d capture %0b", st.seg, st.bank,
+                     st.length, st.capture));
+    after = st.prior >> length;
+    for (int k = 0; k < length; k++) begin
+      if (!m_known[bank][k/32]) known = 0;
+      after[SEG_LEN-length+k] = m_data[bank][k/32][k%32];
+    end
+    for (int k = 0; k < length; k++) m_data[bank][k/32][k%32] = st.prior[k];
+    if (known) begin
+      update_expected_q.push_back('{seg: seg, value: after});
+      match_updates();
+    end else begin
+      update_seen_q.delete();
+    end
+    m_valid[bank] = '0;
+    for (int chunk = 0; chunk <= last; chunk++) m_valid[bank][chunk] = 1;
+    m_captured[bank] = 1;
+  endfunction
+
+  function automatic void predict_shift(command_t c, ref response_t r);
+    bit bank = c.hdr.arg[ARG_BANK_BIT];
+    int unsigned chunk = c.hdr.arg[ARG_CHUNK_W-1:0];
+    judge_t judge;
+    rsp_code_e code;
+    case (c.hdr.opcode)
+      OP_SHIFT_LOAD: begin
+        if (c.hdr.length != 8) r.hdr.code = RSP_BAD_LEN;
+        else if (c.head_busy) r.hdr.code = RSP_BUSY;
+        else begin
+          if (m_captured[bank]) m_valid[bank] = '0;
+          m_captured[bank] = 0;
+          m_aborted[bank] = 0;
+          m_valid[bank][chunk] = 1;
+          for (int w = 0; w < WORDS_PER_CHUNK; w++) begin
+            m_data[bank][chunk*WORDS_PER_CHUNK+w] = c.words[w];
+            m_known[bank][chunk*WORDS_PER_CHUNK+w] = 1;
+          end
+        end
+      end
+      OP_SHIFT_READ: begin
+        if (c.hdr.length != 0) r.hdr.code = RSP_BAD_LEN;
+        else if (c.head_busy) r.hdr.code = RSP_BUSY;
+        else if (m_aborted[bank]) r.hdr.code = RSP_ABORTED;
+        else if (!m_captured[bank] || !m_valid[bank][chunk]) r.hdr.code = RSP_NOT_READY;
+        else begin
+          r.hdr.length = 8;
+          r.body = 8;
+          for (int w = 0; w < WORDS_PER_CHUNK; w++) begin
+            r.words[w] = m_data[bank][chunk*WORDS_PER_CHUNK+w];
+            r.unknown[w] = !m_known[bank][chunk*WORDS_PER_CHUNK+w];
+          end
+        end
+      end
+      default: begin
+        if (judge_q.size() == 0) begin
+          fail("commit response without a judgement window");
+          return;
+        end
+        judge = judge_q.pop_front();
+        if (c.hdr.length != 1) r.hdr.code = RSP_BAD_LEN;
+        else if (c.hdr.seq == e_expected) begin
+          // the engine may end in the cycles between the packet end and the judgement
+          if (judge.busy_seen && (!judge.idle_seen || got_code == RSP_BUSY)) begin
+            r.hdr.code = RSP_BUSY;
+          end else begin
+            code = commit_check(c);
+            r.hdr.code = code;
+            e_last = e_expected;
+            e_expected = (e_expected == 8'd255) ? 8'd1 : e_expected + 8'd1;
+            e_replay_valid = 1;
+            e_cached = code;
+            if (code == RSP_OK) commit_apply(c);
+          end
+        end else if (e_replay_valid && c.hdr.seq == e_last) begin
+          r.hdr.code = e_cached;
+        end else begin
+          r.hdr.code   = RSP_SEQ_ERR;
+          r.hdr.detail = ARG_W'(e_expected);
+        end
+        return;
+      end
+    endcase
+    if (judge_q.size() == 0) fail("response without a judgement window");
+    else void'(judge_q.pop_front());
+  endfunction
+
+
   function automatic void engine_reset();
     e_expected = '0;
     e_last = '0;
     e_replay_valid = 0;
     e_cached = RSP_OK;
     cmd_q.delete();
+    shift_reset();
   endfunction
 
   function automatic bit pop_access(output access_t acc, input bit write, input reg_addr_t addr,
@@ -589,6 +973,13 @@ module tb_engine
     access_t   acc;
     r.hdr  = '{hub_id: HUB_ID, code: RSP_OK, length: 0, seq: c.hdr.seq, detail: 0};
     r.body = 0;
+    r.unknown = '0;
+    if (!c.no_route && c.hdr.opcode inside {OP_SHIFT_LOAD, OP_SHIFT_COMMIT, OP_SHIFT_READ}) begin
+      predict_shift(c, r);
+      return r;
+    end
+    if (judge_q.size() == 0) fail("response without a judgement window");
+    else void'(judge_q.pop_front());
     if (c.no_route) begin
       r.hdr.code   = RSP_NO_ROUTE;
       r.hdr.detail = ARG_W'(c.hdr.hop);
@@ -669,7 +1060,9 @@ module tb_engine
       $display(
           "%0t: predict %08h nr %0b body %0d got %08h", $time, c.hdr, c.no_route, c.body, g.hdr
       );
+    got_code = rsp_code_e'(g.hdr.code);
     r = predict(c);
+    if (r.hdr.code == RSP_BUSY) busy_answers++;
     if (trace)
       $display(
           "%0t: cmd %08h nr %0b -> %08h, expected %08h", $time, c.hdr, c.no_route, g.hdr, r.hdr
@@ -689,7 +1082,7 @@ module tb_engine
       return;
     end
     for (int i = 0; i < r.body; i++)
-    if (g.words[i] !== r.words[i])
+    if (!r.unknown[i] && g.words[i] !== r.words[i])
       fail($sformatf(
            "command %08h: word %0d is %08h, expected %08h", c.hdr, i, g.words[i], r.words[i]));
   endfunction
@@ -794,6 +1187,9 @@ module tb_engine
       if (cmd_valid) begin
         done = tx_q.pop_front();
         if (trace) $display("%0t: flit %09h accepted", $time, done.flit);
+        if (done.flit.kind == KIND_HEAD)
+          head_busy_now = commit_busy && commit_active_bank == done.flit.data[ARG_BANK_BIT];
+        done.command.head_busy = head_busy_now;
         if (done.last) cmd_q.push_back(done.command);
       end
       if (tx_q.size() > 0 && gap_left == 0) begin
@@ -841,6 +1237,7 @@ module tb_engine
     c.end_bad = 0;
     c.no_route = 0;
     c.lone = 0;
+    c.head_busy = 0;
     return c;
   endfunction
 
@@ -983,6 +1380,32 @@ module tb_engine
     end
   endtask
 
+  // shift arguments, mostly the first chunks so that commits find their data
+  function automatic logic [11:0] random_shift_arg();
+    logic [11:0] arg = '0;
+    arg[ARG_BANK_BIT] = 1'($urandom);
+    arg[ARG_CHUNK_W-1:0] = ($urandom_range(3) == 0) ? 4'($urandom) : 4'($urandom_range(2));
+    if ($urandom_range(9) == 0) arg[11:5] = 7'($urandom);
+    return arg;
+  endfunction
+
+  function automatic logic [11:0] random_commit_arg();
+    logic [11:0] arg = '0;
+    arg[ARG_SEG_W-1:0] = ($urandom_range(9) == 0) ? 6'($urandom) : 6'($urandom_range(NUM_SEGS - 1));
+    arg[ARG_COMMIT_BANK_BIT] = 1'($urandom);
+    arg[ARG_CAPTURE_BIT] = 1'($urandom);
+    return arg;
+  endfunction
+
+  function automatic logic [31:0] random_shift_length();
+    logic [31:0] word = $urandom;
+    int unsigned pick = $urandom_range(19);
+    if (pick == 0) word[12:0] = 13'($urandom_range(1) ? 0 : $urandom_range(MAX_SHIFT_BITS + 1, 8191));
+    else if (pick < 3) word[12:0] = 13'($urandom_range(1, MAX_SHIFT_BITS));
+    else word[12:0] = 13'($urandom_range(1, 768));
+    return word;
+  endfunction
+
   function automatic command_t random_cmd();
     command_t c;
     int unsigned pick = $urandom_range(99);
@@ -990,10 +1413,13 @@ module tb_engine
     logic [3:0] length;
     seq_t seq;
     logic [11:0] arg;
-    if (pick < 20) opcode = OP_PING;
-    else if (pick < 50) opcode = OP_REG_READ;
-    else if (pick < 88) opcode = OP_REG_WRITE;
-    else opcode = 4'($urandom_range(3, 15));
+    if (pick < 15) opcode = OP_PING;
+    else if (pick < 35) opcode = OP_REG_READ;
+    else if (pick < 60) opcode = OP_REG_WRITE;
+    else if (pick < 74) opcode = OP_SHIFT_LOAD;
+    else if (pick < 82) opcode = OP_SHIFT_COMMIT;
+    else if (pick < 94) opcode = OP_SHIFT_READ;
+    else opcode = 4'($urandom_range(6, 15));
     case (opcode)
       OP_PING, OP_REG_READ, OP_SHIFT_READ: length = 0;
       OP_SHIFT_LOAD: length = 8;
@@ -1006,7 +1432,13 @@ module tb_engine
     else seq = seq_t'($urandom);
     arg = {2'b00, random_addr()};
     if ($urandom_range(29) == 0) arg[11:10] = 2'($urandom_range(1, 3));
+    if (opcode inside {OP_SHIFT_LOAD, OP_SHIFT_READ}) begin
+      arg = random_shift_arg();
+    end else if (opcode == OP_SHIFT_COMMIT) begin
+      arg = random_commit_arg();
+    end
     c = make_cmd(opcode, length, seq, arg, $urandom);
+    if (opcode == OP_SHIFT_COMMIT) c.words[0] = random_shift_length();
     if ($urandom_range(19) == 0) begin
       c.no_route = 1;
       c.hdr.hop  = 4'($urandom_range(1, 15));
@@ -1202,9 +1634,9 @@ module tb_engine
     expect_last(RSP_BAD_LEN);
     if (seq_expected !== s) fail("BAD_LEN advanced the sequence");
 
-    // opcodes of the shift unit and undefined ones
-    for (int op = 3; op < 16; op++) begin
-      cmd(4'(op), (op == 3) ? 4'd8 : (op == 4) ? 4'd1 : 4'd0, seq_expected, 0, 32'h0);
+    // undefined opcodes
+    for (int op = 6; op < 16; op++) begin
+      cmd(4'(op), 4'(op % 9), seq_expected, 0, 32'h0);
       drain();
       expect_last(RSP_BAD_OPCODE);
     end
@@ -1349,6 +1781,304 @@ module tb_engine
     rst_n = 1'b1;
   endtask
 
+  // shift commands
+
+  function automatic logic [11:0] chunk_arg(bit bank, int unsigned chunk);
+    logic [11:0] arg = '0;
+    arg[ARG_BANK_BIT] = bank;
+    arg[ARG_CHUNK_W-1:0] = 4'(chunk);
+    return arg;
+  endfunction
+
+  function automatic logic [11:0] commit_arg(bit bank, int unsigned seg, bit capture);
+    logic [11:0] arg = '0;
+    arg[ARG_SEG_W-1:0] = 6'(seg);
+    arg[ARG_COMMIT_BANK_BIT] = bank;
+    arg[ARG_CAPTURE_BIT] = capture;
+    return arg;
+  endfunction
+
+  task automatic shift_load(bit bank, int unsigned chunk, bit end_bad = 0);
+    command_t c = make_cmd(OP_SHIFT_LOAD, 8, 8'($urandom), chunk_arg(bank, chunk), $urandom);
+    c.end_bad = end_bad;
+    send(c);
+  endtask
+
+  task automatic shift_read(bit bank, int unsigned chunk);
+    cmd(OP_SHIFT_READ, 0, 8'($urandom), chunk_arg(bank, chunk));
+  endtask
+
+  task automatic shift_commit(bit bank, int unsigned seg, int unsigned length, bit capture = 0,
+                              int seq_offset = 0);
+    cmd(OP_SHIFT_COMMIT, 1, seq_expected + 8'(seq_offset), commit_arg(bank, seg, capture),
+        {$urandom_range(16'hffff), 3'b000, 13'(length)});
+  endtask
+
+  task automatic commit_idle();
+    int unsigned n = 0;
+    while (commit_busy && n < 10_000) begin
+      @(posedge clk);
+      n++;
+    end
+    if (n >= 10_000) fail("commit engine stays busy");
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic load_chunks(bit bank, int unsigned count);
+    for (int chunk = 0; chunk < count; chunk++) begin
+      shift_load(bank, chunk);
+      drain();
+      expect_last(RSP_OK);
+    end
+  endtask
+
+  // every code of the three shift commands, with retries and the review cases
+  task automatic test_shift_codes();
+    seq_t s;
+    int unsigned seen_starts;
+    reset_hub();
+    pwr_good <= 1'b1;
+
+    // nothing loaded or captured yet
+    shift_read(0, 0);
+    drain();
+    expect_last(RSP_NOT_READY);
+    shift_commit(0, 0, 256);
+    drain();
+    expect_last(RSP_NOT_READY);
+    shift_commit(0, 0, 256, 0, -1);
+    drain();
+    expect_last(RSP_NOT_READY);
+    cmd(OP_SHIFT_LOAD, 7, 0, chunk_arg(0, 0));
+    drain();
+    expect_last(RSP_BAD_LEN);
+    cmd(OP_SHIFT_READ, 1, 0, chunk_arg(0, 0));
+    drain();
+    expect_last(RSP_BAD_LEN);
+    s = seq_expected;
+    cmd(OP_SHIFT_COMMIT, 0, s, commit_arg(0, 0, 0));
+    drain();
+    expect_last(RSP_BAD_LEN);
+    if (seq_expected !== s) fail("a commit of wrong length advanced the sequence");
+    shift_commit(0, 0, 256, 0, 2);
+    drain();
+    expect_last(RSP_SEQ_ERR, {4'h0, seq_expected});
+
+    // argument checks in order
+    load_chunks(0, 2);
+    shift_commit(0, NUM_SEGS, 256);
+    drain();
+    expect_last(RSP_BAD_ADDR);
+    shift_commit(0, 0, 0);
+    drain();
+    expect_last(RSP_BAD_LEN);
+    shift_commit(0, 0, MAX_SHIFT_BITS + 1);
+    drain();
+    expect_last(RSP_BAD_LEN);
+    pwr_good <= 1'b0;
+    shift_commit(0, 0, 256);
+    drain();
+    expect_last(RSP_NO_POWER);
+    shift_commit(0, 0, 256, 0, -1);
+    drain();
+    expect_last(RSP_NO_POWER);
+    pwr_good <= 1'b1;
+    shift_commit(0, 0, 513);
+    drain();
+    expect_last(RSP_NOT_READY);
+
+    // an accepted commit; while it runs a second commit is BUSY and stays unexecuted (DR4),
+    // and a load or read of its bank is BUSY and leaves the bank alone (DR2)
+    seen_starts = starts;
+    shift_commit(0, 3, 500, 1);
+    drain();
+    expect_last(RSP_OK);
+    if (!commit_busy) fail("commit engine idle after an accepted commit");
+    s = seq_expected;
+    shift_commit(1, 1, 8);
+    drain();
+    expect_last(RSP_BUSY);
+    if (seq_expected !== s) fail("BUSY advanced the sequence");
+    shift_load(0, 1);
+    drain();
+    expect_last(RSP_BUSY);
+    shift_read(0, 0);
+    drain();
+    expect_last(RSP_BUSY);
+    shift_read(1, 0);
+    drain();
+    expect_last(RSP_NOT_READY);
+    shift_commit(0, 3, 500, 1, -1);
+    drain();
+    expect_last(RSP_OK);
+    if (!commit_busy) fail("the directed commit ended too early");
+    commit_idle();
+    shift_commit(0, 3, 500, 1, -1);
+    drain();
+    expect_last(RSP_OK);
+    if (starts != seen_starts + 1) fail("a retried commit started the engine again");
+    shift_commit(1, 1, 8);
+    drain();
+    expect_last(RSP_NOT_READY);
+
+    // captured data, and the valid bits an accepted commit cleared (R1)
+    shift_read(0, 0);
+    drain();
+    expect_last(RSP_OK);
+    shift_read(0, 1);
+    drain();
+    expect_last(RSP_OK);
+    shift_read(0, 2);
+    drain();
+    expect_last(RSP_NOT_READY);
+    shift_commit(0, 3, 8);
+    drain();
+    expect_last(RSP_NOT_READY);
+
+    // a load that ends bad changes nothing (R2)
+    shift_load(0, 0, 1);
+    shift_load(0, 1, 1);
+    shift_read(0, 1);
+    drain();
+    expect_last(RSP_OK);
+
+    // a read held in the response queue keeps its data from a later load (DR3)
+    rsp_ready_pct = 0;
+    shift_read(0, 1);
+    shift_load(0, 1);
+    repeat (200) @(posedge clk);
+    if (read_pending[0] !== 1'b1) fail("no pending read while the response is held");
+    rsp_ready_pct = 100;
+    drain();
+    expect_last(RSP_OK);
+    shift_read(0, 1);
+    drain();
+    expect_last(RSP_NOT_READY);
+
+    // two loads of one bank behind a held response queue (L1)
+    rsp_ready_pct = 0;
+    cmd_gap_max = 0;
+    cmd(OP_PING, 0, 0, 0);
+    cmd(OP_PING, 0, 1, 0);
+    shift_load(0, 0);
+    shift_load(0, 1);
+    shift_load(0, 0);
+    repeat (300) @(posedge clk);
+    rsp_ready_pct = 100;
+    drain();
+    expect_last(RSP_OK);
+    shift_commit(0, 7, 512);
+    drain();
+    expect_last(RSP_OK);
+    commit_idle();
+    shift_read(0, 1);
+    drain();
+    expect_last(RSP_OK);
+
+    // a stopped commit: ABORTED until a load, and the bank must be loaded again (R1)
+    load_chunks(1, CHUNKS_PER_BANK);
+    shift_commit(1, NUM_SEGS - 1, MAX_SHIFT_BITS);
+    drain();
+    expect_last(RSP_OK);
+    // the other bank loads at line rate beside the commit
+    load_chunks(0, 2);
+    repeat (300) @(posedge clk);
+    if (!commit_busy) fail("long commit ended before the stop");
+    @(negedge clk);
+    stop = 1'b1;
+    @(negedge clk);
+    stop = 1'b0;
+    commit_idle();
+    shift_abort(1);
+    shift_read(1, 0);
+    drain();
+    expect_last(RSP_ABORTED);
+    shift_commit(1, 0, 8);
+    drain();
+    expect_last(RSP_NOT_READY);
+    shift_load(1, 0);
+    drain();
+    expect_last(RSP_OK);
+    shift_read(1, 0);
+    drain();
+    expect_last(RSP_NOT_READY);
+
+    // a whole bank
+    load_chunks(1, CHUNKS_PER_BANK);
+    shift_commit(1, 2, MAX_SHIFT_BITS, 1);
+    drain();
+    expect_last(RSP_OK);
+    commit_idle();
+    for (int chunk = 0; chunk < CHUNKS_PER_BANK; chunk += 5) begin
+      shift_read(1, chunk);
+      drain();
+      expect_last(RSP_OK);
+    end
+    if (updates_checked == 0) fail("no segment update was checked");
+  endtask
+
+  // resets inside a load, a copy and a commit
+  task automatic test_shift_reset();
+    int unsigned n;
+    pwr_good <= 1'b1;
+    load_chunks(0, 1);
+
+    // mid-load
+    shift_load(0, 0);
+    n = 0;
+    while (!(cmd_valid && cmd_ready && cmd_flit.kind == KIND_BODY) || n++ < 3) @(posedge clk);
+    reset_hub();
+    shift_read(0, 0);
+    drain();
+    expect_last(RSP_NOT_READY);
+
+    // mid-copy
+    load_chunks(0, 1);
+    shift_load(0, 1);
+    @(posedge clk iff (cmd_valid && cmd_ready && cmd_flit.kind == KIND_END_GOOD));
+    repeat (7) @(posedge clk);
+    reset_hub();
+    shift_commit(0, 0, 8);
+    drain();
+    expect_last(RSP_NOT_READY);
+
+    // mid-commit
+    load_chunks(0, 8);
+    shift_commit(0, 4, 2048, 0);
+    drain();
+    expect_last(RSP_OK);
+    repeat (400) @(posedge clk);
+    reset_hub();
+    load_chunks(0, 1);
+    shift_commit(0, 4, 40);
+    drain();
+    expect_last(RSP_OK);
+    commit_idle();
+    shift_read(0, 0);
+    drain();
+    expect_last(RSP_OK);
+  endtask
+
+  // shift commands waiting at the first cycle after reset
+  task automatic test_shift_first_cycle();
+    command_t c;
+    reset_begin();
+    repeat (2) @(posedge clk);
+    c = make_cmd(OP_SHIFT_LOAD, 8, 0, chunk_arg(1, 0), $urandom);
+    queue_packet(c);
+    queue_packet(make_cmd(OP_SHIFT_READ, 0, 0, chunk_arg(1, 0)));
+    @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (!cmd_valid) fail("first-cycle shift packet is not presented");
+    drain();
+    expect_last(RSP_NOT_READY);
+    shift_commit(1, 0, 100);
+    drain();
+    expect_last(RSP_OK);
+    commit_idle();
+  endtask
+
   int unsigned sent = 0;
 
   task automatic test_random();
@@ -1391,6 +2121,14 @@ module tb_engine
     cmd_flit = '0;
     cmd_valid = 0;
     cmd_no_route = 0;
+    pwr_good = 1;
+    stop = 0;
+    for (int seg = 0; seg < NUM_SEGS; seg++) begin
+      for (int w = 0; w < SEG_LEN / 32; w++) begin
+        seg_reg[seg][w*32+:32] = $urandom;
+        seg_capture_value[seg][w*32+:32] = $urandom;
+      end
+    end
     psel = 0;
     penable = 0;
     pwrite = 0;
@@ -1436,6 +2174,13 @@ module tb_engine
     progress("first cycle");
     test_first_cycle();
 
+    progress("shift codes");
+    test_shift_codes();
+    progress("shift resets");
+    test_shift_reset();
+    progress("shift first cycle");
+    test_shift_first_cycle();
+
     progress("random");
     test_random();
 
@@ -1446,9 +2191,13 @@ module tb_engine
       fail("sequence state differs from the model");
     if (collisions < 10) fail($sformatf("only %0d apb collisions", collisions));
     if (w1c_event_hits == 0) fail("no w1c met an event");
+    if (commits_ok < 10 || busy_answers < 10)
+      fail($sformatf("only %0d accepted commits and %0d BUSY answers", commits_ok, busy_answers));
 
     $display("responses %0d, dropped %0d, apb grants %0d, collisions %0d, w1c hits %0d", responses,
              dropped, apb_grants, collisions, w1c_event_hits);
+    $display("commits %0d, segment updates checked %0d, BUSY answers %0d", commits_ok,
+             updates_checked, busy_answers);
     for (int i = 0; i < 16; i++)
     if (code_count[i] != 0) $display("  code %0d: %0d", i, code_count[i]);
     $display("PASS tb_engine");
