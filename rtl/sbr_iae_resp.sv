@@ -200,19 +200,18 @@ module sbr_iae_resp
     end
   end
 
-  // chunk words are read one at a time from the staging ram and sent straight
-  // from its output, which holds while no other unit reads that bank
+  // Chunk words are sent straight from the staging ram output, which is valid
+  // only in the cycle after a read, so a word is read again in every cycle
+  // that its flit waits.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetched_r <= 1'b0;
-    end else if (fire && phase_r == PHASE_BODY) begin
-      fetched_r <= 1'b0;
-    end else if (o_stage_req && i_stage_grant) begin
-      fetched_r <= 1'b1;
+    end else begin
+      fetched_r <= o_stage_req && i_stage_grant;
     end
   end
 
-  assign o_stage_req  = count_r != '0 && head_chunk && phase_r != PHASE_END && !fetched_r;
+  assign o_stage_req  = count_r != '0 && head_chunk && phase_r == PHASE_BODY && !(fetched_r && fire);
   assign o_stage_bank = head.bank;
   assign o_stage_addr = {1'b0, head.chunk, body_index_r};
 

@@ -33,7 +33,7 @@ module sbr_iae_shift
   localparam int unsigned BIT_W = $clog2(FLIT_W);
   localparam int unsigned INDEX_W = BANK_WORD_W + BIT_W;
   localparam logic [BIT_W-1:0] READ_AHEAD_BIT = BIT_W'(FLIT_W - 1);
-  localparam logic [BIT_W-1:0] WRITE_BACK_BIT = BIT_W'(1);
+  localparam logic [BIT_W-1:0] WRITE_BACK_BIT = BIT_W'(0);
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -54,10 +54,8 @@ module sbr_iae_shift
   logic   [      SEG_W-1:0] seg_r;
   logic   [    INDEX_W-1:0] last_r;
   logic   [    INDEX_W-1:0] index_r;
-  logic                     tdi_r;
-  logic                     tdi_nxt;
-  logic                     tdo_r;
-  logic   [     FLIT_W-2:0] captured_r;
+  logic   [     FLIT_W-1:0] scan_r;
+  logic   [     FLIT_W-1:0] scan_shifted;
 
   logic                     load;
   logic                     load_last;
@@ -68,10 +66,9 @@ module sbr_iae_shift
   logic                     write_final;
   logic   [BANK_WORD_W-1:0] word;
   logic   [      BIT_W-1:0] align;
-  logic   [     FLIT_W-1:0] keep_mask;
+  logic   [     FLIT_W-1:0] scan_rotated;
 
-  // bit index_r of the bank goes to tdi_r at the end of a load cycle,
-  // which is the cycle before its shift cycle
+  // index_r is the bank bit that shifts in the next cycle
   assign load = (state_r == ST_SELECT && !capture_r) || state_r == ST_CAPTURE
       || state_r == ST_SHIFT;
   assign load_last = (index_r == last_r);
@@ -107,10 +104,8 @@ module sbr_iae_shift
       seg_r     <= '0;
       last_r    <= '0;
       index_r   <= '0;
-      tdi_r     <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      tdi_r   <= tdi_nxt;
       if (i_start && !o_busy) begin
         bank_r    <= i_start_bank;
         capture_r <= i_start_capture;
@@ -123,22 +118,24 @@ module sbr_iae_shift
     end
   end
 
-  assign tdi_nxt = load && !i_stop && i_ram_rdata[index_r[BIT_W-1:0]];
+  // The scan register sends its bit 0 to tdi and takes the returned bit in at
+  // the top, so after 32 shifts it holds the word to write back. It loads the
+  // ram output only in the cycle after a read, as the output does not hold.
+  assign scan_shifted = {i_seg_tdo[seg_r], scan_r[FLIT_W-1:1]};
 
-  // scan data return
   always_ff @(posedge i_clk) begin
-    if (shifting) begin
-      tdo_r <= i_seg_tdo[seg_r];
+    if (state_r == ST_SELECT || write_back) begin
+      scan_r <= i_ram_rdata;
+    end else if (shifting) begin
+      scan_r <= scan_shifted;
     end
-    captured_r <= {tdo_r, captured_r[FLIT_W-2:1]};
   end
 
-  // staging ram: word 0 first, each next word two cycles before its first
-  // bit is loaded, and each word written back once its last bit has returned
-  assign read_first = (state_r == ST_READ);
-  assign read_ahead = load && index_r[BIT_W-1:0] == READ_AHEAD_BIT && !load_last;
-  assign write_back = shifting && index_r[BIT_W-1:0] == WRITE_BACK_BIT
-      && index_r[INDEX_W-1:BIT_W] != '0;
+  // staging ram: word 0 first, each next word in the cycle before the last
+  // shift of the word ahead of it, which is written back in that last shift
+  assign read_first  = (state_r == ST_READ);
+  assign read_ahead  = load && index_r[BIT_W-1:0] == READ_AHEAD_BIT && !load_last;
+  assign write_back  = (state_r == ST_SHIFT) && index_r[BIT_W-1:0] == WRITE_BACK_BIT;
   assign write_final = (state_r == ST_UPDATE);
 
   always_comb begin
@@ -152,12 +149,13 @@ module sbr_iae_shift
   assign o_ram_we = write_back || write_final;
   assign o_ram_addr = {1'b0, word};
 
-  // The last word may be partly shifted. Its returned bits sit at the top of
-  // the capture register and are moved down to bit 0, and the bits above the
-  // length keep their loaded value, which the ram output still holds.
-  assign align = write_final ? ~last_r[BIT_W-1:0] : '0;
-  assign keep_mask = ~({FLIT_W{1'b1}} >> align);
-  assign o_ram_wdata = ({tdo_r, captured_r} >> align) | (i_ram_rdata & keep_mask);
+  // The returned bit of a word's last shift goes from the segment straight to
+  // the ram data input. The last word may be partly shifted, with its returned
+  // bits at the top of the scan register above the unshifted ones, so it is
+  // rotated back into place.
+  assign align = ~last_r[BIT_W-1:0];
+  assign scan_rotated = FLIT_W'({scan_r, scan_r} >> align);
+  assign o_ram_wdata = write_final ? scan_rotated : scan_shifted;
 
   // status
   assign o_busy = (state_r != ST_IDLE);
@@ -176,7 +174,7 @@ module sbr_iae_shift
 
   assign o_seg_capture = (state_r == ST_CAPTURE);
   assign o_seg_shift = shifting;
-  assign o_seg_tdi = tdi_r;
+  assign o_seg_tdi = shifting && scan_r[0];
 
   // a stop in the update cycle takes the pulse back, so no segment ever
   // updates in or after the cycle of a stop
@@ -253,6 +251,12 @@ module sbr_iae_shift
 
   a_ram_only_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ram_req |-> o_busy);
+
+  a_load_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_SELECT || write_back |-> $past(
+      o_ram_req && !o_ram_we
+  ));
 
   a_select_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_seg_sel));

@@ -15,34 +15,21 @@ module sbr_ram_sp #(
     $error("no ASAP7 macro of this size");
   end
 
-  logic [WIDTH-1:0] macro_rdata;
-  logic [WIDTH-1:0] hold_r;
-  logic             read_r;
-
   fakeram7_256x32 u_macro (
       .clk    (i_clk),
       .ce_in  (i_en),
       .we_in  (i_we),
       .addr_in(i_addr),
       .wd_in  (i_wdata),
-      .rd_out (macro_rdata)
+      .rd_out (o_rdata)
   );
+`else
+  logic [WIDTH-1:0] mem_r   [WORDS];
+  logic [WIDTH-1:0] rdata_r;
+  logic             read_r;
 
-  // rd_out is not specified to hold after a write or an idle edge, so the
-  // data of the last read is kept here
   always_ff @(posedge i_clk) begin
     read_r <= i_en && !i_we;
-    if (read_r) begin
-      hold_r <= macro_rdata;
-    end
-  end
-
-  assign o_rdata = read_r ? macro_rdata : hold_r;
-`else
-  logic [WIDTH-1:0] mem_r[WORDS];
-  logic [WIDTH-1:0] rdata_r;
-
-  always_ff @(posedge i_clk) begin
     if (i_en && i_we) begin
       mem_r[i_addr] <= i_wdata;
     end
@@ -51,7 +38,11 @@ module sbr_ram_sp #(
     end
   end
 
-  assign o_rdata = rdata_r;
+  // The macro does not hold rd_out after the cycle that follows a read, so
+  // the model drives X in every other cycle to make a client that relies on a
+  // hold fail in simulation. A two-state simulator turns the X into a value of
+  // its own (a random one under --x-assign unique).
+  assign o_rdata = read_r ? rdata_r : 'x;
 `endif
 
 `ifndef SYNTHESIS
