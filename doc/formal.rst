@@ -1,9 +1,9 @@
 Formal checks
 =============
 
-Four units are proved with SymbiYosys at small sizes: the receive buffer, the credit counter with its resync, the command router and the response merge. Each proof is a harness in ``dv/formal/`` that instantiates the unit, constrains its inputs as its neighbours drive them and checks it against a small model written from the interface specification. The harnesses use immediate assertions only, because the formal flow takes no sequence operators. ``make formal`` runs every ``.sby`` file in ``dv/formal/`` in ``build/formal/`` and fails on a failed assertion, an unreached cover point, an undecided proof or a missing tool.
+Eight units are proved with SymbiYosys at small sizes: the receive buffer, the credit counter with its resync, the command router, the response merge, the staging store, the commit engine, the repair chain engine and the sequencer. Each proof is a harness in ``dv/formal/`` that instantiates the unit, constrains its inputs as its neighbours drive them and checks it against a small model written from the interface specification. The harnesses use immediate assertions only, because the formal flow takes no sequence operators. The formal front end defines ``SYNTHESIS``, so the units' own concurrent assertions are not read. A harness picks a free value that must stay constant (a tracked word, for example) as an input that is assumed equal to its value in the cycle before, because the front end ignores the ``anyconst`` attribute. ``make formal`` runs every ``.sby`` file in ``dv/formal/`` in ``build/formal/`` and fails on a failed assertion, an unreached cover point, an undecided proof or a missing tool.
 
-Each ``prove`` task is a full proof with the PDR engine of ABC unless the results table says otherwise. Each ``cover`` task is a bounded search with Yices that reaches every cover point of the harness, so no property holds only because its assumptions leave nothing to check. Run times are the wall-clock times of one run of ``make formal``, which took 75 s in all.
+Each ``prove`` task is a full proof with the PDR engine of ABC unless the results table says otherwise. Each ``cover`` task is a bounded search with Yices that reaches every cover point of the harness, so no property holds only because its assumptions leave nothing to check. Run times are the wall-clock times of one run of ``make formal``, which took 75 s in all for the first four jobs. The four newer jobs were timed in a run on a machine shared with simulation builds, in which ``fv_credit`` took 6.5 minutes and all eight jobs 17 minutes, so their times are upper bounds. The jobs are independent, and ``make -j formal`` runs them side by side.
 
 The same properties are written again as concurrent assertions in checker modules (``fv_*_sva.sv``) that are bound into the unit testbenches. The checkers keep the models of the harnesses and take their free choices from a fixed pseudo-random sequence.
 
@@ -22,6 +22,12 @@ The same properties are written again as concurrent assertions in checker module
    * - ``fv_router_sva``, ``fv_resp_arb_sva``
      - ``sbr_router`` and ``sbr_resp_arb`` of ``tb_router``
      - ``dv/formal/tb_router_sva.f``
+   * - ``fv_stage_sva``, ``fv_iae_shift_sva``
+     - ``sbr_stage`` and ``sbr_iae_shift`` of ``tb_shift``
+     - ``dv/formal/tb_shift_sva.f``
+   * - ``fv_repair_sva``, ``fv_seq_sva``
+     - ``sbr_repair`` and ``sbr_seq`` of ``tb_memctl``
+     - ``dv/formal/tb_memctl_sva.f``
 
 Receive buffer
 --------------
@@ -100,6 +106,114 @@ Router and response merge
    * - ``a_local_wait``, ``a_fwd_wait`` (merge)
      - while a source offers a header, the other source starts at most one packet
 
+Staging store
+-------------
+
+``fv_stage`` drives ``sbr_stage`` with the behavioural RAM from three free clients. The RAM's read data is valid only in the cycle after a read, as the macro gives it. The behavioural model is compiled only when ``SYNTHESIS`` is undefined, which also brings in the unit's own concurrent assertions, so the job reads the unit first with assertions ignored and the harness after it. No protocol is assumed: the clients may request the same bank in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - check
+   * - ``a_shift_granted``
+     - a commit engine request is granted in the same cycle
+   * - ``a_grant_requested``, ``a_no_grant_in_reset``
+     - a grant only answers a request, and nothing is granted in reset
+   * - ``a_one_owner_0``, ``a_one_owner_1``
+     - at most one granted client per RAM per cycle
+   * - ``a_cmd_no_wait``, ``a_resp_no_wait``
+     - a command engine request with no commit engine request on its bank, and a response builder request with neither of the others on its bank, are granted in the same cycle, so under the protocol the wait bound is zero cycles
+   * - ``a_read_data_0``, ``a_read_data_1``
+     - a word written in one cycle and read through the granted port in the next shows the written data in the cycle after the read
+
+A general check of every word against its last write did not finish six steps from reset in two minutes with either solver, because the two 256-word arrays stay in the model. The checker bound into the unit testbench (``fv_stage_sva``) keeps a copy of both banks and checks every read of a written word.
+
+Commit engine
+-------------
+
+``fv_iae_shift`` holds ``sbr_iae_shift`` with four segments. Commits start only when the engine is idle and not ending, with a segment below four and any length from 1 to 4,096. Stops and resets come at free times, also in the cycle of a start. The staging RAM is modelled as one tracked word of one bank, picked at random, and free data for every other word. Its read data is valid only in the cycle after a read and free in every other cycle, as the macro gives it.
+
+The proof is by k-induction (depth 3, Yices), not PDR, which did not close the shift counts in 10 minutes. Helper assertions (``h_*``) tie the engine's state, bit index and scan register to the harness model, and they are proved with the rest. They name the engine's internal registers and state codes, so they must follow any change to them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - check
+   * - ``a_select_onehot``, ``a_select_segment``, ``a_strobe_selected``, ``a_one_strobe``
+     - the select is one-hot or zero and names the commit's segment, and capture, shift and update come one at a time and only with that select
+   * - ``a_capture_requested``, ``a_capture_first``
+     - one capture pulse when requested, before the first shift
+   * - ``a_shift_length``, ``a_shift_unbroken``, ``a_update_length``
+     - the shift cycles of a commit are consecutive, never more than its length, and the update pulse comes only after exactly ``length`` of them
+   * - ``a_update_not_stopped``, ``a_quiet_after_stop``
+     - no update pulse in or after the cycle of a stop, and select, capture, shift and update are low from the cycle after the stop
+   * - ``a_select_falls``, ``a_quiet_idle``, ``a_quiet_reset``
+     - the select falls in the cycle after the update, and the segment and RAM ports are quiet while idle and after reset
+   * - ``a_busy``, ``a_end_once``, ``a_end_busy``
+     - ``o_busy`` is high from the cycle after the start up to the done or abort pulse, inclusive, and exactly one of the two ends a commit
+   * - ``a_done_updated``, ``a_abort_stopped``
+     - done follows the update pulse, and abort follows a stop (one in the start cycle included) with no update pulse
+   * - ``a_bank``, ``a_last_chunk``
+     - ``o_bank`` and ``o_last_chunk`` hold the commit's bank and ``(length - 1) / 256`` while busy
+   * - ``a_progress``
+     - done or abort comes at most ``length + 5`` cycles after the start
+   * - ``a_ram_busy``, ``a_ram_bank``, ``a_write_in_length``
+     - RAM requests only while busy, never in the landing slot, and writes only to words the length covers
+   * - ``a_tdi_data``, ``a_write_data``, ``a_write_complete``
+     - ``o_seg_tdi`` carries bank bit k in the k-th shift cycle, and each write of the tracked word carries the returned scan bits it covers, which are all in place when the commit is done
+
+Repair chain engine
+-------------------
+
+``fv_repair`` holds ``sbr_repair`` with two instances of 16 and 12 words and two column bits, so a load is 6 bits. The serial data returning from the chain is free, so chain faults of every kind are included. The harness starts one chain operation at a time in any mode and, as the sequencer does, sends no allocator event and keeps the record still while the operation runs. Stop and watchdog expiry come at free times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - check
+   * - ``a_load_bits``
+     - the first shift carries the load of the mode in order: instance 1 first, row bit 0 first, enable last, every enable off in clear mode, and the enable and row of every ALLOCATED instance or REPAIRED record entry in the other modes
+   * - ``a_same_bits_twice``, ``a_shift_count``
+     - the second shift repeats the bits of the first, and no operation shifts more than twice the load
+   * - ``a_update_checked``
+     - the update pulse comes only after both shifts and only if every bit returned in the second shift equals the bit sent at the same position of the first
+   * - ``a_ok_updated``
+     - ``o_chain_ok`` at the done pulse is high exactly when the update pulse was given
+   * - ``a_update_not_stopped``, ``a_quiet_after_stop``, ``a_update_active``, ``a_shift_active``
+     - no shift or update from the cycle after a stop or watchdog expiry until the next start
+   * - ``a_busy``, ``a_busy_until_done``, ``a_progress``, ``a_quiet_reset``
+     - busy covers the operation, which ends within twice the load plus 4 cycles, and nothing moves after reset
+
+Sequencer
+---------
+
+``fv_seq`` holds ``sbr_seq`` with the real ``sbr_repair`` (the sizes of ``fv_repair``) and a march engine model that is busy from its start to a done pulse at a free time, reports fails only for instances of its group and for existing rows, and goes idle in the cycle after a stop. Wake request, power good, the start bit, the boot mode, the record and the chain's serial data are free. The boot mode, the watchdog exponent and the record stay constant while the sequencer runs, as the register file refuses writes then, and the exponent is at most 6 so that expiry is reached. Record rows fit ``ROW_W`` bits.
+
+The stop bound is checked at the sequencer's inputs, after the two synchronizer cycles. From the third cycle after the request the sequencer and the chain engine are idle, so with the march engine's own stop time (one cycle in the model) the chain from the pin takes 5 cycles against the 64 allowed. The commit engine's part is one cycle after the stop pulse (``fv_iae_shift``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - check
+   * - ``a_ready_final``, ``a_ready_power``
+     - ``o_mem_ready`` is high only while every live state is PASS, REPAIRED or UNREPAIRABLE, the march and chain engines are idle, and wake request and power good were high in the cycle before
+   * - ``a_ack_rise``, ``a_ack_fall``, ``a_ack_needs_request``
+     - the acknowledge rises only with memory-ready and with the request high, stays high while the request and power stay, and falls only after the request or power fell
+   * - ``a_off_quiet``, ``a_off_stop``, ``a_off_unfinished``
+     - from the third cycle after a power-off request, memory-ready, acknowledge and running are low, the march and chain engines are idle, no instance is ALLOCATED, and the stop pulse has been sent if a run was in progress or memory was ready
+   * - ``a_off_no_update``, ``a_off_no_record``
+     - no chain update pulse from the second cycle after the request, and no record write or record copy while power is off
+   * - ``a_record_final``, ``a_record_not_expired``, ``a_timeout_running``
+     - the record is written only from final live states and never in a run that expired, and expiry is reported only while running
+
+A chain update can still fall in the cycle after the request, because the chain engine decided it one cycle before the stop pulse reached it (``c_update_at_off``). That operation had already passed its check, so the update is not one caused by the stop.
+
+The checker bound into ``tb_memctl`` checks running only once the march engine has been idle for a cycle, because the march stand-in of that testbench takes up to four cycles to stop.
+
 Results
 -------
 
@@ -131,5 +245,25 @@ Results
      - PDR, full
      - proved, covers reached in 1 to 5 steps
      - under 1 s
+   * - ``fv_stage``
+     - two banks of 256 x 32, behavioural RAM
+     - k-induction, full, depth 2 (Yices)
+     - proved, covers reached in 1 to 2 steps
+     - 1 s
+   * - ``fv_iae_shift``
+     - 4 segments, lengths 1 to 4,096
+     - k-induction, full, depth 3 (Yices)
+     - proved, covers reached in 1 to 39 steps
+     - 40 s
+   * - ``fv_repair``
+     - 2 instances, 6-bit load
+     - PDR, full
+     - proved, covers reached in 12 to 17 steps
+     - 41 s
+   * - ``fv_seq``
+     - 2 instances, real allocator and chain engine, march engine model
+     - PDR, full
+     - proved, covers reached in 3 to 21 steps
+     - 24 s
 
-The credit proof is bounded because PDR did not converge on it: runs with wires of six and of four items were stopped after 12 to 15 minutes without a result, and k-induction fails up to 24 steps on states that cannot be reached. Sixteen steps cover a marker, its RACK and a full buffer with tokens crossing the marker, and a stale RACK after a loss of lock. Each harness was also run against a unit with one line changed (the retag slot of the buffer, the freed-slot pulse, the route release of the router, the round robin of the merge and the id check of the RACK), and each change was caught.
+The credit proof is bounded because PDR did not converge on it: runs with wires of six and of four items were stopped after 12 to 15 minutes without a result, and k-induction fails up to 24 steps on states that cannot be reached. Sixteen steps cover a marker, its RACK and a full buffer with tokens crossing the marker, and a stale RACK after a loss of lock. Each harness was also run against a unit with one line changed (the retag slot of the buffer, the freed-slot pulse, the route release of the router, the round robin of the merge and the id check of the RACK), and each change was caught. The same was done for the new jobs with a bounded run: the update pulse not withdrawn on a stop in the commit engine (``a_update_not_stopped``), the update given without the check in the chain engine (``a_update_checked``, ``a_ok_updated``), the command engine granted over the commit engine (``a_one_owner_1``) and the acknowledge held without power (``a_ack_needs_request``) were all caught. Removing the final-state condition from memory-ready is not caught, because the sequencer reaches the ready state only with final states, so the condition is redundant.

@@ -1,4 +1,4 @@
-# formal proofs of the link buffer, credits, router and response merge
+# formal proofs of the link, command path, shift path and memory side units
 
 BUILD ?= build
 FORMAL_DIR := $(BUILD)/formal

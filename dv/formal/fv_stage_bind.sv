@@ -1,0 +1,21 @@
+bind sbr_stage fv_stage_sva u_fv_sva (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_cmd_req    (i_cmd_req),
+    .i_cmd_we     (i_cmd_we),
+    .i_cmd_bank   (i_cmd_bank),
+    .i_cmd_addr   (i_cmd_addr),
+    .i_cmd_wdata  (i_cmd_wdata),
+    .o_cmd_grant  (o_cmd_grant),
+    .i_shift_req  (i_shift_req),
+    .i_shift_we   (i_shift_we),
+    .i_shift_bank (i_shift_bank),
+    .i_shift_addr (i_shift_addr),
+    .i_shift_wdata(i_shift_wdata),
+    .o_shift_grant(o_shift_grant),
+    .i_resp_req   (i_resp_req),
+    .i_resp_bank  (i_resp_bank),
+    .i_resp_addr  (i_resp_addr),
+    .o_resp_grant (o_resp_grant),
+    .o_rdata      (o_rdata)
+);
