@@ -260,6 +260,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--extra", action="append", default=[], help="TOP=FILE added to that testbench's build, * for every one")
+    parser.add_argument("--skip", action="append", default=[], help="test left out of the run, by name")
     parser.add_argument("--report-only", action="store_true", help="merge and report the data already there")
     options = parser.parse_args()
 
@@ -270,6 +271,12 @@ def main():
         tests = []
         for path in options.list or ["dv/tests/cases/regression.list"]:
             tests += read_list(ROOT / path)
+        unknown = sorted(set(options.skip) - {test["name"] for test in tests})
+        if unknown:
+            sys.exit(f"coverage: skipped tests not in the list: {', '.join(unknown)}")
+        tests = [test for test in tests if test["name"] not in options.skip]
+        for name in options.skip:
+            print(f"skipped: {name}")
         if not tests:
             sys.exit("coverage: no test listed")
         known = read_known(ROOT / options.known)

@@ -291,3 +291,225 @@ bind sbr_rx_fifo sbr_cover_fifo u_cover (
     .i_read_entry(read_entry),
     .i_pending   (pending_r)
 );
+
+module sbr_cover_cmd
+  import sbr_pkg::*;
+(
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input flit_t     i_cmd_flit,
+    input logic      i_cmd_valid,
+    input logic      o_cmd_ready,
+    input logic      o_rsp_valid,
+    input logic      i_rsp_ready,
+    input rsp_code_e o_rsp_code
+);
+  cmd_hdr_t header;
+  opcode_e  opcode_r;
+  logic     answer;
+  logic     load;
+  logic     commit;
+  logic     read;
+
+  assign header = cmd_hdr_t'(i_cmd_flit.data);
+  assign answer = i_rst_n && o_rsp_valid && i_rsp_ready;
+
+  // the engine answers one command at a time, so a response belongs to the last header taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      opcode_r <= OP_PING;
+    end else if (i_cmd_valid && o_cmd_ready && i_cmd_flit.kind == KIND_HEAD) begin
+      opcode_r <= opcode_e'(header.opcode);
+    end
+  end
+
+  assign load   = answer && opcode_r == OP_SHIFT_LOAD;
+  assign commit = answer && opcode_r == OP_SHIFT_COMMIT;
+  assign read   = answer && opcode_r == OP_SHIFT_READ;
+
+  // response codes of the shift commands
+  c_load_ok :
+  cover property (@(posedge i_clk) load && o_rsp_code == RSP_OK);
+  c_load_busy :
+  cover property (@(posedge i_clk) load && o_rsp_code == RSP_BUSY);
+  c_load_bad_len :
+  cover property (@(posedge i_clk) load && o_rsp_code == RSP_BAD_LEN);
+  c_commit_ok :
+  cover property (@(posedge i_clk) commit && o_rsp_code == RSP_OK);
+  c_commit_seq_err :
+  cover property (@(posedge i_clk) commit && o_rsp_code == RSP_SEQ_ERR);
+  c_commit_busy :
+  cover property (@(posedge i_clk) commit && o_rsp_code == RSP_BUSY);
+  c_commit_bad_addr :
+  cover property (@(posedge i_clk) commit && o_rsp_code == RSP_BAD_ADDR);
+  c_commit_bad_len :
+  cover property (@(posedge i_clk) commit && o_rsp_code == RSP_BAD_LEN);
+  c_commit_no_power :
+  cover property (@(posedge i_clk) commit && o_rsp_code == RSP_NO_POWER);
+  c_commit_not_ready :
+  cover property (@(posedge i_clk) commit && o_rsp_code == RSP_NOT_READY);
+  c_read_ok :
+  cover property (@(posedge i_clk) read && o_rsp_code == RSP_OK);
+  c_read_busy :
+  cover property (@(posedge i_clk) read && o_rsp_code == RSP_BUSY);
+  c_read_aborted :
+  cover property (@(posedge i_clk) read && o_rsp_code == RSP_ABORTED);
+  c_read_not_ready :
+  cover property (@(posedge i_clk) read && o_rsp_code == RSP_NOT_READY);
+  c_read_bad_len :
+  cover property (@(posedge i_clk) read && o_rsp_code == RSP_BAD_LEN);
+endmodule
+
+module sbr_cover_shift
+  import sbr_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_start,
+    input logic                   i_start_bank,
+    input logic [SHIFT_LEN_W-1:0] i_start_length,
+    input logic                   i_start_capture,
+    input logic                   i_stop,
+    input logic                   o_busy,
+    input logic                   o_seg_shift,
+    input logic                   o_seg_capture,
+    input logic                   o_abort
+);
+  logic start;
+  logic shifted_r;
+
+  assign start = i_rst_n && i_start;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) shifted_r <= 1'b0;
+    else if (o_seg_shift) shifted_r <= 1'b1;
+  end
+
+  // commit lengths at word and chunk boundaries
+  c_length_1 :
+  cover property (@(posedge i_clk) start && i_start_length == 13'd1);
+  c_length_31 :
+  cover property (@(posedge i_clk) start && i_start_length == 13'd31);
+  c_length_32 :
+  cover property (@(posedge i_clk) start && i_start_length == 13'd32);
+  c_length_33 :
+  cover property (@(posedge i_clk) start && i_start_length == 13'd33);
+  c_length_255 :
+  cover property (@(posedge i_clk) start && i_start_length == 13'd255);
+  c_length_256 :
+  cover property (@(posedge i_clk) start && i_start_length == 13'd256);
+  c_length_257 :
+  cover property (@(posedge i_clk) start && i_start_length == 13'd257);
+  c_length_4095 :
+  cover property (@(posedge i_clk) start && i_start_length == 13'd4095);
+  c_length_4096 :
+  cover property (@(posedge i_clk) start && i_start_length == 13'd4096);
+  c_commit_bank0_capture :
+  cover property (@(posedge i_clk) start && !i_start_bank && i_start_capture);
+  c_commit_bank1_capture :
+  cover property (@(posedge i_clk) start && i_start_bank && i_start_capture);
+
+  // stops
+  c_stop_before_shift :
+  cover property (@(posedge i_clk) i_rst_n && i_stop && o_busy && !shifted_r && !o_seg_shift);
+  c_stop_mid_shift :
+  cover property (@(posedge i_clk) i_rst_n && i_stop && o_seg_shift);
+  c_stop_at_capture :
+  cover property (@(posedge i_clk) i_rst_n && i_stop && o_seg_capture);
+  c_abort :
+  cover property (@(posedge i_clk) i_rst_n && o_abort);
+endmodule
+
+module sbr_cover_seq
+  import sbr_pkg::*;
+(
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_start_run,
+    input logic                    o_mem_ready,
+    input logic                    o_running,
+    input logic                    o_stop,
+    input logic                    o_timeout,
+    input logic [SEQ_STATUS_W-1:0] o_status,
+    input logic [       IRQ_W-1:0] o_irq_events
+);
+  seq_state_e state;
+  logic       fallback_r;
+
+  assign state = seq_state_e'(o_status[2:0]);
+
+  always_ff @(posedge i_clk) begin
+    fallback_r <= o_status[SEQ_STATUS_FALLBACK];
+  end
+
+  // sequencer states
+  c_seq_idle :
+  cover property (@(posedge i_clk) i_rst_n && state == SEQ_IDLE);
+  c_seq_chain_clear :
+  cover property (@(posedge i_clk) i_rst_n && state == SEQ_CHAIN_CLEAR);
+  c_seq_first_pass :
+  cover property (@(posedge i_clk) i_rst_n && state == SEQ_FIRST_PASS);
+  c_seq_repair_chain :
+  cover property (@(posedge i_clk) i_rst_n && state == SEQ_REPAIR_CHAIN);
+  c_seq_rerun :
+  cover property (@(posedge i_clk) i_rst_n && state == SEQ_RERUN);
+  c_seq_reload :
+  cover property (@(posedge i_clk) i_rst_n && state == SEQ_RELOAD);
+  c_seq_ready :
+  cover property (@(posedge i_clk) i_rst_n && state == SEQ_READY);
+  c_seq_stopping :
+  cover property (@(posedge i_clk) i_rst_n && state == SEQ_STOPPING);
+
+  // special outcomes
+  c_chain_fail_clear :
+  cover property (@(posedge i_clk) i_rst_n && o_irq_events[IRQ_CHAIN] && state == SEQ_CHAIN_CLEAR);
+  c_chain_fail_repair :
+  cover property (@(posedge i_clk) i_rst_n && o_irq_events[IRQ_CHAIN] && state == SEQ_REPAIR_CHAIN);
+  c_chain_fail_reload :
+  cover property (@(posedge i_clk) i_rst_n && o_irq_events[IRQ_CHAIN] && state == SEQ_RELOAD);
+  c_reload_fallback :
+  cover property (@(posedge i_clk) i_rst_n && o_status[SEQ_STATUS_FALLBACK] && !fallback_r);
+  c_watchdog_expiry :
+  cover property (@(posedge i_clk) i_rst_n && o_timeout);
+  c_power_off_running :
+  cover property (@(posedge i_clk) i_rst_n && o_stop && o_running);
+  c_start_bit_rerun :
+  cover property (@(posedge i_clk) i_rst_n && i_start_run && o_mem_ready);
+endmodule
+
+bind sbr_iae_cmd sbr_cover_cmd u_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_cmd_flit (i_cmd_flit),
+    .i_cmd_valid(i_cmd_valid),
+    .o_cmd_ready(o_cmd_ready),
+    .o_rsp_valid(o_rsp_valid),
+    .i_rsp_ready(i_rsp_ready),
+    .o_rsp_code (o_rsp_code)
+);
+
+bind sbr_iae_shift sbr_cover_shift u_cover (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_start        (i_start),
+    .i_start_bank   (i_start_bank),
+    .i_start_length (i_start_length),
+    .i_start_capture(i_start_capture),
+    .i_stop         (i_stop),
+    .o_busy         (o_busy),
+    .o_seg_shift    (o_seg_shift),
+    .o_seg_capture  (o_seg_capture),
+    .o_abort        (o_abort)
+);
+
+bind sbr_seq sbr_cover_seq u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_start_run (i_start_run),
+    .o_mem_ready (o_mem_ready),
+    .o_running   (o_running),
+    .o_stop      (o_stop),
+    .o_timeout   (o_timeout),
+    .o_status    (o_status),
+    .o_irq_events(o_irq_events)
+);
