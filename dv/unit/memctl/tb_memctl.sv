@@ -896,6 +896,14 @@ module tb_memctl
       "unit_memctl_watchdog": test_watchdog(9);
       "unit_memctl_power": test_power(16);
       "unit_memctl_reset": test_reset(6);
+      "unit_memctl_all": begin
+        test_boot(4);
+        test_chain(3);
+        test_reload(4);
+        test_watchdog(3);
+        test_power(6);
+        test_reset(2);
+      end
       default: fail("unknown test");
     endcase
 
