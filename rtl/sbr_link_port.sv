@@ -18,51 +18,60 @@ module sbr_link_port
     output logic           o_link_event
 );
 
+  localparam int unsigned FLIT_INDEX_W = $clog2(FLIT_W);
+  localparam int unsigned FLIT_CYCLES = FLIT_BITS * CYCLES_PER_BIT;
+
   // receive path
-  logic                             push;
-  flit_t                            push_flit;
-  logic                             abort;
-  logic                             buffer_full;
-  logic                             token_return;
-  logic                             rx_token;
-  logic                             rx_rreq;
-  logic                             rx_xoff;
-  logic                             rx_xon;
-  logic                             rx_resync;
-  logic                             rx_resync_id;
-  logic                             rx_rack;
-  logic                             rx_rack_id;
-  logic           [RACK_FREE_W-1:0] rx_rack_free;
-  logic                             frame_error;
-  logic                             crc_error;
-  logic                             stomped;
-  logic                             locked;
-  logic           [   CREDIT_W-1:0] occupancy;
-  logic                             slot_freed;
+  logic                              bit_write;
+  logic           [FLIT_INDEX_W-1:0] bit_index;
+  logic                              flit_bit;
+  logic                              push;
+  flit_kind_e                        push_kind;
+  logic                              abort;
+  logic                              buffer_full;
+  logic                              token_return;
+  logic                              rx_token;
+  logic                              rx_rreq;
+  logic                              rx_xoff;
+  logic                              rx_xon;
+  logic                              rx_resync;
+  logic                              rx_resync_id;
+  logic                              rx_rack;
+  logic                              rx_rack_id;
+  logic           [ RACK_FREE_W-1:0] rx_rack_free;
+  logic                              frame_error;
+  logic                              crc_error;
+  logic                              stomped;
+  logic                              locked;
+  logic           [    CREDIT_W-1:0] occupancy;
+  logic                              slot_freed;
 
   // send path
-  logic                             up;
-  logic           [   CREDIT_W-1:0] credits;
-  logic                             credit_ok;
-  logic                             stop;
-  logic                             marker_req;
-  logic                             marker_id;
-  logic                             marker_sent;
-  logic                             insert_valid;
-  sym_info_t                        insert_info;
-  logic                             insert_sent;
-  logic                             flit_sent;
-  logic                             packet_sent;
-  logic                             credit_wait;
+  logic                              up;
+  logic           [    CREDIT_W-1:0] credits;
+  logic                              credit_ok;
+  logic                              stop;
+  logic                              marker_req;
+  logic                              marker_id;
+  logic                              marker_sent;
+  logic                              insert_valid;
+  sym_info_t                         insert_info;
+  logic                              insert_sent;
+  logic                              flit_sent;
+  logic                              packet_sent;
+  logic                              credit_wait;
 
-  link_counters_t                   counters_r;
+  link_counters_t                    counters_r;
 
   sbr_link_rx u_link_rx (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_rx          (i_rx),
+      .o_bit_write   (bit_write),
+      .o_bit_index   (bit_index),
+      .o_bit         (flit_bit),
       .o_push        (push),
-      .o_push_flit   (push_flit),
+      .o_push_kind   (push_kind),
       .o_abort       (abort),
       .i_buf_full    (buffer_full),
       .o_token_return(token_return),
@@ -84,8 +93,11 @@ module sbr_link_port
   sbr_rx_fifo u_rx_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_bit_write (bit_write),
+      .i_bit_index (bit_index),
+      .i_bit       (flit_bit),
       .i_push      (push),
-      .i_push_flit (push_flit),
+      .i_push_kind (push_kind),
       .i_abort     (abort),
       .o_full      (buffer_full),
       .o_flit      (o_rx_flit),
@@ -170,7 +182,6 @@ module sbr_link_port
   end
 
   assign o_counters = counters_r;
-  // the error pulses come straight from flops in the receiver
   assign o_link_event = crc_error || stomped || frame_error;
 
   assign o_state = '{rx_locked: locked, tx_up: up, credits: credits};
@@ -182,9 +193,12 @@ module sbr_link_port
   a_tx_up_needs_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_state.tx_up |-> $past(locked));
 
-  // the reset term covers the release edge, where the sampled ready is still held low
+  // While DOWN, offered flits are discarded at once, and a flit whose bits
+  // are on the wire after its last bit. The reset term covers the release
+  // edge, where the sampled ready is still held low.
   a_down_discards :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_tx_valid && !up |-> o_tx_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_tx_valid && !up |-> ##[0:FLIT_CYCLES] o_tx_ready);
 `endif
 
 endmodule

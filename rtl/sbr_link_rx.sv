@@ -1,27 +1,30 @@
 module sbr_link_rx
   import sbr_pkg::*;
 (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_rx,
-    output logic                    o_push,
-    output flit_t                   o_push_flit,
-    output logic                    o_abort,
-    input  logic                    i_buf_full,
-    output logic                    o_token_return,
-    output logic                    o_rx_token,
-    output logic                    o_rx_rreq,
-    output logic                    o_rx_xoff,
-    output logic                    o_rx_xon,
-    output logic                    o_rx_resync,
-    output logic                    o_rx_resync_id,
-    output logic                    o_rx_rack,
-    output logic                    o_rx_rack_id,
-    output logic  [RACK_FREE_W-1:0] o_rx_rack_free,
-    output logic                    o_frame_error,
-    output logic                    o_crc_error,
-    output logic                    o_stomped,
-    output logic                    o_locked
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_rx,
+    output logic                            o_bit_write,
+    output logic       [$clog2(FLIT_W)-1:0] o_bit_index,
+    output logic                            o_bit,
+    output logic                            o_push,
+    output flit_kind_e                      o_push_kind,
+    output logic                            o_abort,
+    input  logic                            i_buf_full,
+    output logic                            o_token_return,
+    output logic                            o_rx_token,
+    output logic                            o_rx_rreq,
+    output logic                            o_rx_xoff,
+    output logic                            o_rx_xon,
+    output logic                            o_rx_resync,
+    output logic                            o_rx_resync_id,
+    output logic                            o_rx_rack,
+    output logic                            o_rx_rack_id,
+    output logic       [   RACK_FREE_W-1:0] o_rx_rack_free,
+    output logic                            o_frame_error,
+    output logic                            o_crc_error,
+    output logic                            o_stomped,
+    output logic                            o_locked
 );
 
   localparam int unsigned BIT_COUNT_W = $clog2(FLIT_BITS);
@@ -31,6 +34,10 @@ module sbr_link_rx
   localparam logic [DOWN_W-1:0] DOWN_LAST = DOWN_W'(DOWN_CYCLES - 1);
   localparam logic [RACK_FREE_W-1:0] RACK_FREE_MAX = RACK_FREE_W'(BUF_DEPTH);
   localparam int unsigned LEN_LSB = ARG_W + SEQ_W;
+  localparam int unsigned CRC_INDEX_W = $clog2(CRC_W);
+  localparam logic [BIT_COUNT_W-1:0] LEN_FIRST = BIT_COUNT_W'(LEN_LSB);
+  localparam logic [BIT_COUNT_W-1:0] LEN_LAST = BIT_COUNT_W'(LEN_LSB + LEN_W - 1);
+  localparam logic [BIT_COUNT_W-1:0] CRC_LAST = BIT_COUNT_W'(CRC_W - 1);
   localparam logic [LEN_W-1:0] LEN_MAX = LEN_W'(MAX_PAYLOAD);
   localparam logic [LEN_W-1:0] LAST_PAYLOAD = 1;
   localparam sym_info_t RACK_FIELDS = sym_info_t'((1 << (RACK_ID_BIT + 1)) - 1);
@@ -166,111 +173,107 @@ module sbr_link_rx
   logic       [BIT_COUNT_W-1:0] bit_count_nxt;
   logic       [      LEN_W-1:0] remaining_r;
   logic       [      LEN_W-1:0] remaining_nxt;
-  logic       [     FLIT_W-1:0] shift_r;
-  logic       [     FLIT_W-1:0] shift_nxt;
-  logic       [     FLIT_W-1:0] word;
   logic       [      CRC_W-1:0] crc;
   logic                         crc_init;
   logic                         crc_bit_valid;
   logic                         in_flit;
   logic                         header_stored;
-  logic                         trailer_good;
-  logic                         trailer_stomped;
-  logic       [      LEN_W-1:0] length;
+  logic                         length_bit;
+  logic                         crc_bit;
+  logic                         good_r;
+  logic                         good_nxt;
+  logic                         stomped_r;
+  logic                         stomped_nxt;
+  logic                         bit_write;
   logic                         push_nxt;
   flit_kind_e                   kind_r;
   flit_kind_e                   kind_nxt;
   logic                         push_r;
-  logic                         abort_r;
-  logic                         abort_nxt;
-  logic                         token_r;
-  logic                         token_nxt;
-  logic                         frame_error_r;
-  logic                         frame_error_nxt;
-  logic                         crc_error_r;
-  logic                         crc_error_nxt;
-  logic                         stomped_r;
-  logic                         stomped_nxt;
+  logic                         abort;
+  logic                         token_return;
+  logic                         frame_error;
 
-  assign word = {bit_value, shift_r[FLIT_W-1:1]};
-  assign length = word[LEN_LSB+:LEN_W];
   assign in_flit = (pkt_r == PKT_HEAD) || (pkt_r == PKT_BODY) || (pkt_r == PKT_TRAILER);
   assign header_stored = (pkt_r == PKT_BODY) || (pkt_r == PKT_TRAILER);
-  assign trailer_good = (word == {{(FLIT_W - CRC_W) {1'b0}}, crc});
-  assign trailer_stomped = (word == {{(FLIT_W - CRC_W) {1'b0}}, ~crc});
+  assign length_bit = (bit_count_r >= LEN_FIRST) && (bit_count_r <= LEN_LAST);
+
+  // trailer check, one bit at a time against the held crc
+  assign crc_bit = (bit_count_r <= CRC_LAST) && crc[bit_count_r[CRC_INDEX_W-1:0]];
+  assign good_nxt = (good_r || bit_count_r == '0) && (bit_value == crc_bit);
+  assign stomped_nxt = (stomped_r || bit_count_r == '0) &&
+      (bit_value == ((bit_count_r <= CRC_LAST) && !crc_bit));
 
   always_comb begin
-    pkt_nxt         = pkt_r;
-    bit_count_nxt   = bit_count_r;
-    remaining_nxt   = remaining_r;
-    shift_nxt       = shift_r;
-    crc_init        = 1'b0;
-    crc_bit_valid   = 1'b0;
-    push_nxt        = 1'b0;
-    kind_nxt        = kind_r;
-    abort_nxt       = 1'b0;
-    token_nxt       = 1'b0;
-    frame_error_nxt = 1'b0;
-    crc_error_nxt   = 1'b0;
-    stomped_nxt     = 1'b0;
+    pkt_nxt       = pkt_r;
+    bit_count_nxt = bit_count_r;
+    remaining_nxt = remaining_r;
+    crc_init      = 1'b0;
+    crc_bit_valid = 1'b0;
+    push_nxt      = 1'b0;
+    kind_nxt      = kind_r;
+    abort         = 1'b0;
+    token_return  = 1'b0;
+    frame_error   = 1'b0;
+    bit_write     = 1'b0;
 
     if (!locked) begin
       pkt_nxt       = PKT_DISCARD;
       bit_count_nxt = '0;
     end else if (line_error || lock_drop) begin
       // violation, code error or loss of lock
-      frame_error_nxt = line_error || in_flit || (pkt_r == PKT_WAIT_END);
-      abort_nxt       = header_stored;
-      pkt_nxt         = PKT_DISCARD;
-      bit_count_nxt   = '0;
+      frame_error   = line_error || in_flit || (pkt_r == PKT_WAIT_END);
+      abort         = header_stored;
+      pkt_nxt       = PKT_DISCARD;
+      bit_count_nxt = '0;
     end else if (data_bit) begin
       bit_count_nxt = bit_count_r + 1'b1;
       case (pkt_r)
         PKT_DISCARD: begin
-          token_nxt = (bit_count_r == LAST_BIT);
+          token_return = (bit_count_r == LAST_BIT);
         end
         PKT_HEAD, PKT_BODY, PKT_TRAILER: begin
-          shift_nxt     = word;
-          crc_bit_valid = (pkt_r != PKT_TRAILER);
-          if (bit_count_r == LAST_BIT) begin
-            if (i_buf_full) begin
-              frame_error_nxt = 1'b1;
-              token_nxt       = 1'b1;
-              abort_nxt       = header_stored;
-              pkt_nxt         = PKT_DISCARD;
-            end else if (pkt_r == PKT_HEAD) begin
-              if (length > LEN_MAX) begin
-                frame_error_nxt = 1'b1;
-                token_nxt       = 1'b1;
-                pkt_nxt         = PKT_DISCARD;
-              end else begin
+          if (bit_count_r == '0 && i_buf_full) begin
+            // A flit is assembled in its buffer slot and must find the slot
+            // free at its first bit. The count cannot rise before the push,
+            // and the discard count returns the credit of a dropped flit.
+            frame_error = 1'b1;
+            abort       = header_stored;
+            pkt_nxt     = PKT_DISCARD;
+          end else begin
+            bit_write     = (pkt_r != PKT_TRAILER);
+            crc_bit_valid = (pkt_r != PKT_TRAILER);
+            if (pkt_r == PKT_HEAD && length_bit) begin
+              remaining_nxt = {bit_value, remaining_r[LEN_W-1:1]};
+            end
+            if (bit_count_r == LAST_BIT) begin
+              if (pkt_r == PKT_HEAD) begin
+                if (remaining_r > LEN_MAX) begin
+                  frame_error  = 1'b1;
+                  token_return = 1'b1;
+                  pkt_nxt      = PKT_DISCARD;
+                end else begin
+                  push_nxt = 1'b1;
+                  kind_nxt = KIND_HEAD;
+                  pkt_nxt  = (remaining_r == '0) ? PKT_TRAILER : PKT_BODY;
+                end
+              end else if (pkt_r == PKT_BODY) begin
                 push_nxt      = 1'b1;
-                kind_nxt      = KIND_HEAD;
-                remaining_nxt = length;
-                pkt_nxt       = (length == '0) ? PKT_TRAILER : PKT_BODY;
+                kind_nxt      = KIND_BODY;
+                remaining_nxt = remaining_r - 1'b1;
+                if (remaining_r == LAST_PAYLOAD) pkt_nxt = PKT_TRAILER;
+              end else begin
+                push_nxt = 1'b1;
+                kind_nxt = good_nxt ? KIND_END_GOOD : KIND_END_BAD;
+                pkt_nxt  = PKT_WAIT_END;
               end
-            end else if (pkt_r == PKT_BODY) begin
-              push_nxt      = 1'b1;
-              kind_nxt      = KIND_BODY;
-              remaining_nxt = remaining_r - 1'b1;
-              if (remaining_r == LAST_PAYLOAD) pkt_nxt = PKT_TRAILER;
-            end else begin
-              // END_GOOD carries data 0, END_BAD the trailer-seen bit
-              push_nxt = 1'b1;
-              kind_nxt = trailer_good ? KIND_END_GOOD : KIND_END_BAD;
-              shift_nxt = '0;
-              shift_nxt[END_TRAILER_SEEN_BIT] = ~trailer_good;
-              crc_error_nxt = ~trailer_good & ~trailer_stomped;
-              stomped_nxt = trailer_stomped;
-              pkt_nxt = PKT_WAIT_END;
             end
           end
         end
         PKT_OUTSIDE, PKT_WAIT_END: begin
           // a bit outside a packet or after the trailer
-          frame_error_nxt = 1'b1;
-          pkt_nxt         = PKT_DISCARD;
-          bit_count_nxt   = BIT_COUNT_W'(1);
+          frame_error   = 1'b1;
+          pkt_nxt       = PKT_DISCARD;
+          bit_count_nxt = BIT_COUNT_W'(1);
         end
         default: pkt_nxt = PKT_DISCARD;
       endcase
@@ -279,26 +282,26 @@ module sbr_link_rx
       case (pkt_r)
         PKT_HEAD, PKT_BODY, PKT_TRAILER: begin
           if (bit_count_r != '0 || info == SYM_START || info == SYM_END) begin
-            frame_error_nxt = 1'b1;
-            abort_nxt       = header_stored;
-            pkt_nxt         = PKT_DISCARD;
+            frame_error = 1'b1;
+            abort       = header_stored;
+            pkt_nxt     = PKT_DISCARD;
           end else if (info == SYM_ABORT) begin
-            abort_nxt = header_stored;
-            pkt_nxt   = PKT_OUTSIDE;
+            abort   = header_stored;
+            pkt_nxt = PKT_OUTSIDE;
           end
         end
         PKT_WAIT_END: begin
           if (info == SYM_END) begin
             pkt_nxt = PKT_OUTSIDE;
           end else begin
-            frame_error_nxt = 1'b1;
-            pkt_nxt         = PKT_DISCARD;
+            frame_error = 1'b1;
+            pkt_nxt     = PKT_DISCARD;
           end
         end
         PKT_OUTSIDE: begin
           if (info == SYM_END) begin
-            frame_error_nxt = 1'b1;
-            pkt_nxt         = PKT_DISCARD;
+            frame_error = 1'b1;
+            pkt_nxt     = PKT_DISCARD;
           end
         end
         PKT_DISCARD: ;
@@ -322,71 +325,65 @@ module sbr_link_rx
       .o_crc      (crc)
   );
 
-  // received symbols toward the credit logic
-  logic      symbol_valid_r;
-  sym_info_t symbol_info_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      code_r         <= '0;
-      lock_r         <= LOCK_DOWN;
-      down_timer_r   <= '0;
-      pkt_r          <= PKT_DISCARD;
-      bit_count_r    <= '0;
-      remaining_r    <= '0;
-      push_r         <= 1'b0;
-      kind_r         <= KIND_HEAD;
-      abort_r        <= 1'b0;
-      token_r        <= 1'b0;
-      frame_error_r  <= 1'b0;
-      crc_error_r    <= 1'b0;
-      stomped_r      <= 1'b0;
-      symbol_valid_r <= 1'b0;
-      symbol_info_r  <= '0;
+      code_r       <= '0;
+      lock_r       <= LOCK_DOWN;
+      down_timer_r <= '0;
+      pkt_r        <= PKT_DISCARD;
+      bit_count_r  <= '0;
+      remaining_r  <= '0;
+      good_r       <= 1'b0;
+      stomped_r    <= 1'b0;
+      push_r       <= 1'b0;
+      kind_r       <= KIND_HEAD;
     end else begin
-      code_r         <= code_nxt;
-      lock_r         <= lock_nxt;
-      down_timer_r   <= activity ? '0 : down_timer_r + 1'b1;
-      pkt_r          <= pkt_nxt;
-      bit_count_r    <= bit_count_nxt;
-      remaining_r    <= remaining_nxt;
-      push_r         <= push_nxt;
-      kind_r         <= kind_nxt;
-      abort_r        <= abort_nxt;
-      token_r        <= token_nxt;
-      frame_error_r  <= frame_error_nxt;
-      crc_error_r    <= crc_error_nxt;
-      stomped_r      <= stomped_nxt;
-      symbol_valid_r <= valid_symbol & locked;
-      if (code_done) symbol_info_r <= info;
+      code_r       <= code_nxt;
+      lock_r       <= lock_nxt;
+      down_timer_r <= activity ? '0 : down_timer_r + 1'b1;
+      pkt_r        <= pkt_nxt;
+      bit_count_r  <= bit_count_nxt;
+      remaining_r  <= remaining_nxt;
+      push_r       <= push_nxt;
+      kind_r       <= kind_nxt;
+      if (data_bit && pkt_r == PKT_TRAILER) begin
+        good_r    <= good_nxt;
+        stomped_r <= stomped_nxt;
+      end
     end
   end
 
-  // flit data is held in the shift register, which is quiet for several
-  // cycles after a flit completes, so the push needs no register of its own
-  always_ff @(posedge i_clk) begin
-    shift_r <= shift_nxt;
-  end
+  // header and payload bits go straight into the open buffer slot
+  assign o_bit_write = bit_write;
+  assign o_bit_index = bit_count_r;
+  assign o_bit = bit_value;
 
   assign o_push = push_r;
-  assign o_push_flit.data = shift_r;
-  assign o_push_flit.kind = kind_r;
-  assign o_abort = abort_r;
-  assign o_token_return = token_r;
-  assign o_frame_error = frame_error_r;
-  assign o_crc_error = crc_error_r;
-  assign o_stomped = stomped_r;
+  assign o_push_kind = kind_r;
+  // aborts, returned credits and framing errors leave in the cycle of their cause
+  assign o_abort = abort;
+  assign o_token_return = token_return;
+  assign o_frame_error = frame_error;
+  // the trailer flags hold their result through the push of the end entry
+  assign o_crc_error = push_r && (kind_r == KIND_END_BAD) && !stomped_r;
+  assign o_stomped = push_r && (kind_r == KIND_END_BAD) && stomped_r;
   assign o_locked = locked;
 
-  assign o_rx_token = symbol_valid_r && (symbol_info_r == SYM_TOKEN);
-  assign o_rx_rreq = symbol_valid_r && (symbol_info_r == SYM_RREQ);
-  assign o_rx_xoff = symbol_valid_r && (symbol_info_r == SYM_XOFF);
-  assign o_rx_xon = symbol_valid_r && (symbol_info_r == SYM_XON);
-  assign o_rx_resync = symbol_valid_r && ({symbol_info_r[INFO_BITS-1:1], 1'b0} == SYM_RESYNC0);
-  assign o_rx_resync_id = symbol_info_r[0];
-  assign o_rx_rack = symbol_valid_r && ((symbol_info_r & ~RACK_FIELDS) == SYM_RACK_BASE);
-  assign o_rx_rack_id = symbol_info_r[RACK_ID_BIT];
-  assign o_rx_rack_free = symbol_info_r[RACK_FREE_W-1:0];
+  // received symbols toward the credit logic
+  // Symbol pulses are decoded in the cycle the code word completes, straight
+  // from the decoder flops. The id and free fields are valid with the pulse only.
+  logic symbol_valid;
+
+  assign symbol_valid = valid_symbol & locked;
+  assign o_rx_token = symbol_valid && (info == SYM_TOKEN);
+  assign o_rx_rreq = symbol_valid && (info == SYM_RREQ);
+  assign o_rx_xoff = symbol_valid && (info == SYM_XOFF);
+  assign o_rx_xon = symbol_valid && (info == SYM_XON);
+  assign o_rx_resync = symbol_valid && ({info[INFO_BITS-1:1], 1'b0} == SYM_RESYNC0);
+  assign o_rx_resync_id = info[0];
+  assign o_rx_rack = symbol_valid && ((info & ~RACK_FIELDS) == SYM_RACK_BASE);
+  assign o_rx_rack_id = info[RACK_ID_BIT];
+  assign o_rx_rack_free = info[RACK_FREE_W-1:0];
 
 `ifndef SYNTHESIS
   push_abort_exclusive_a :
@@ -406,8 +403,9 @@ module sbr_link_rx
                                                                          PKT_HEAD, PKT_BODY,
                                                                          PKT_TRAILER, PKT_WAIT_END});
 
+  // the header collects its length field here before it is checked
   remaining_range_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) remaining_r <= LEN_MAX);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) header_stored |-> remaining_r <= LEN_MAX);
 
   rack_free_range_a :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_rack |-> o_rx_rack_free <= RACK_FREE_MAX);

@@ -21,12 +21,14 @@ module sbr_link_tx
     output logic      o_tx
 );
 
-  localparam int unsigned SYM_INDEX_W = $clog2(SYMBOL_BITS);
-  localparam logic [SYM_INDEX_W-1:0] LAST_SYM_BIT = SYM_INDEX_W'(SYMBOL_BITS - 1);
+  localparam int unsigned SYM_REG_W = CODE_BITS + 2;
+  localparam int unsigned BIT_INDEX_W = $clog2(FLIT_BITS);
+  localparam int unsigned CRC_INDEX_W = $clog2(CRC_W);
+  localparam logic [BIT_INDEX_W-1:0] LAST_BIT = BIT_INDEX_W'(FLIT_BITS - 1);
+  localparam logic [BIT_INDEX_W-1:0] CRC_LAST = BIT_INDEX_W'(CRC_W - 1);
 
   // half-bit pairs {first, second}
   localparam logic [1:0] SYNC_HEAD = 2'b11;
-  localparam logic [1:0] SYNC_TAIL = 2'b10;
 
   function automatic logic [1:0] manchester(logic value);
     return {~value, value};
@@ -36,18 +38,25 @@ module sbr_link_tx
   logic      [            1:0] pair_r;
   logic      [            1:0] pair_nxt;
 
-  logic                        sym_busy_r;
-  logic                        sym_busy_nxt;
-  logic      [SYM_INDEX_W-1:0] sym_index_r;
-  logic      [SYM_INDEX_W-1:0] sym_index_nxt;
-  logic      [  CODE_BITS-1:0] sym_code_r;
-  logic      [  CODE_BITS-1:0] sym_code_nxt;
+  // rest of a symbol after its first sync bit
+  // The second sync bit has the levels of a data zero and goes out first, and
+  // a marker bit above the code word empties the register last.
+  logic      [  SYM_REG_W-1:0] sym_r;
+  logic      [  SYM_REG_W-1:0] sym_nxt;
+  logic                        sym_busy;
 
+  // Header and payload bits are sent from the held input, which is taken
+  // after the last bit. The trailer is taken at its start and sent from the
+  // crc, which holds still until the next packet.
   logic                        flit_busy;
-  logic      [     FLIT_W-1:0] shift_r;
-  logic      [     FLIT_W-1:0] shift_nxt;
+  logic                        held;
+  logic      [BIT_INDEX_W-1:0] bit_index_r;
+  logic      [BIT_INDEX_W-1:0] bit_index_nxt;
+  logic                        flit_bit;
   logic                        trailer_r;
   logic                        trailer_nxt;
+  logic                        trailer_bad_r;
+  logic                        trailer_bad_nxt;
 
   logic                        packet_open_r;
   logic                        packet_open_nxt;
@@ -66,35 +75,43 @@ module sbr_link_tx
   logic                        crc_bit_valid;
   logic                        crc_bit;
   logic      [      CRC_W-1:0] crc;
-  logic      [     FLIT_W-1:0] trailer_data;
 
-  // the shift register carries a marker bit above the data still to send, so
-  // it reads one between flits and needs no bit counter
-  assign flit_busy = (shift_r[FLIT_W-1:1] != '0);
+  assign flit_busy = (bit_index_r != '0);
+  assign held = flit_busy && !trailer_r;
+  assign sym_busy = (sym_r[SYM_REG_W-1:1] != '0);
 
   assign is_head = (i_flit.kind == KIND_HEAD);
   assign is_end = (i_flit.kind == KIND_END_GOOD) || (i_flit.kind == KIND_END_BAD);
   assign is_abort = (i_flit.kind == KIND_END_BAD) && !i_flit.data[END_TRAILER_SEEN_BIT];
-  assign trailer_data = {{(FLIT_W - CRC_W) {1'b0}}, crc ^ {CRC_W{i_flit.kind == KIND_END_BAD}}};
+
+  // A held flit that the receive buffer retags to a bad end sends zeros for
+  // its remaining bits and is then taken by an ABORT, which ends the packet.
+  always_comb begin
+    if (trailer_r) begin
+      flit_bit = (bit_index_r <= CRC_LAST) && (crc[bit_index_r[CRC_INDEX_W-1:0]] ^ trailer_bad_r);
+    end else begin
+      flit_bit = i_flit.data[bit_index_r];
+    end
+  end
 
   // flits that never reach the wire: everything while DOWN, and a stray
   // flit (such as a lone END_BAD) offered outside a packet
   assign discard = !i_up || (!packet_open_r && !is_head);
-  // the DOWN discard path takes nothing while in reset
-  assign o_ready = i_rst_n && i_valid && (discard || accept);
+  // The DOWN discard path takes nothing while in reset, and a held flit only
+  // after its last bit, also when the send side goes DOWN mid-flit.
+  assign o_ready = i_rst_n && i_valid && ((discard && !held) || accept);
 
   // a flit that would start now but for a credit
-  assign o_credit_wait = i_valid && i_up && !i_credit_ok &&
+  assign o_credit_wait = i_valid && i_up && !i_credit_ok && !held &&
       (packet_open_r ? (!end_due_r && !is_abort) : !i_stop);
 
   // one decision per bit time, two cycles ahead of the bit
   always_comb begin
     pair_nxt        = pair_r;
-    sym_busy_nxt    = sym_busy_r;
-    sym_index_nxt   = sym_index_r;
-    sym_code_nxt    = sym_code_r;
-    shift_nxt       = shift_r;
+    sym_nxt         = sym_r;
+    bit_index_nxt   = bit_index_r;
     trailer_nxt     = trailer_r;
+    trailer_bad_nxt = trailer_bad_r;
     packet_open_nxt = packet_open_r;
     end_due_nxt     = end_due_r;
     accept          = 1'b0;
@@ -106,31 +123,24 @@ module sbr_link_tx
     o_packet_sent   = 1'b0;
     crc_init        = 1'b0;
     crc_bit_valid   = 1'b0;
-    crc_bit         = shift_r[0];
+    crc_bit         = flit_bit;
 
     if (next) begin
-      if (sym_busy_r) begin
-        // rest of a symbol: second sync bit, then the code word
-        sym_index_nxt = sym_index_r + 1'b1;
-        if (sym_index_r == SYM_INDEX_W'(1)) begin
-          pair_nxt = SYNC_TAIL;
-        end else begin
-          pair_nxt     = manchester(sym_code_r[0]);
-          sym_code_nxt = sym_code_r >> 1;
-        end
-        if (sym_index_r == LAST_SYM_BIT) begin
-          sym_busy_nxt = 1'b0;
-        end
+      if (sym_busy) begin
+        pair_nxt = manchester(sym_r[0]);
+        sym_nxt  = sym_r >> 1;
       end else if (i_insert_valid) begin
         start_symbol  = 1'b1;
         symbol_info   = i_insert_info;
         o_insert_sent = 1'b1;
       end else if (flit_busy) begin
-        pair_nxt      = manchester(shift_r[0]);
-        shift_nxt     = shift_r >> 1;
+        pair_nxt      = manchester(flit_bit);
+        bit_index_nxt = bit_index_r + 1'b1;
         crc_bit_valid = !trailer_r;
-        if (shift_nxt[FLIT_W-1:1] == '0) begin
+        if (bit_index_r == LAST_BIT) begin
           end_due_nxt = trailer_r;
+          // a flit retagged to a bad end stays offered for the ABORT below
+          accept      = !trailer_r && i_up && !is_end;
         end
       end else if (end_due_r) begin
         start_symbol    = 1'b1;
@@ -151,16 +161,16 @@ module sbr_link_tx
         symbol_info   = i_marker_id ? SYM_RESYNC1 : SYM_RESYNC0;
         o_marker_sent = 1'b1;
       end else if (packet_open_r && i_valid && i_credit_ok) begin
-        // first data bit goes out with the load
-        accept      = 1'b1;
-        o_flit_sent = 1'b1;
-        trailer_nxt = is_end;
+        // first bit goes out with the decision
+        o_flit_sent     = 1'b1;
+        bit_index_nxt   = BIT_INDEX_W'(1);
+        trailer_nxt     = is_end;
+        trailer_bad_nxt = (i_flit.kind == KIND_END_BAD);
+        accept          = is_end;
         if (is_end) begin
-          pair_nxt  = manchester(trailer_data[0]);
-          shift_nxt = {1'b1, trailer_data[FLIT_W-1:1]};
+          pair_nxt = manchester(crc[0] ^ (i_flit.kind == KIND_END_BAD));
         end else begin
           pair_nxt      = manchester(i_flit.data[0]);
-          shift_nxt     = {1'b1, i_flit.data[FLIT_W-1:1]};
           crc_bit_valid = 1'b1;
           crc_bit       = i_flit.data[0];
         end
@@ -175,10 +185,8 @@ module sbr_link_tx
       end
 
       if (start_symbol) begin
-        pair_nxt      = SYNC_HEAD;
-        sym_busy_nxt  = 1'b1;
-        sym_index_nxt = SYM_INDEX_W'(1);
-        sym_code_nxt  = sym_code(symbol_info);
+        pair_nxt = SYNC_HEAD;
+        sym_nxt  = {1'b1, sym_code(symbol_info), 1'b0};
       end
     end
   end
@@ -186,20 +194,18 @@ module sbr_link_tx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pair_r        <= '0;
-      sym_busy_r    <= 1'b0;
-      sym_index_r   <= '0;
-      sym_code_r    <= '0;
-      shift_r       <= FLIT_W'(1);
+      sym_r         <= '0;
+      bit_index_r   <= '0;
       trailer_r     <= 1'b0;
+      trailer_bad_r <= 1'b0;
       packet_open_r <= 1'b0;
       end_due_r     <= 1'b0;
     end else begin
       pair_r        <= pair_nxt;
-      sym_busy_r    <= sym_busy_nxt;
-      sym_index_r   <= sym_index_nxt;
-      sym_code_r    <= sym_code_nxt;
-      shift_r       <= shift_nxt;
+      sym_r         <= sym_nxt;
+      bit_index_r   <= bit_index_nxt;
       trailer_r     <= trailer_nxt;
+      trailer_bad_r <= trailer_bad_nxt;
       packet_open_r <= packet_open_nxt;
       end_due_r     <= end_due_nxt;
     end
@@ -231,16 +237,24 @@ module sbr_link_tx
   // boundary work only between flits
   a_marker_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_marker_sent |-> !flit_busy && !sym_busy_r && !end_due_r);
+    o_marker_sent |-> !flit_busy && !sym_busy && !end_due_r);
 
   a_packet_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_packet_sent |-> !flit_busy && !sym_busy_r && packet_open_r);
+    o_packet_sent |-> !flit_busy && !sym_busy && packet_open_r);
 
   // a flit never starts without a credit
   a_flit_has_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_flit_sent |-> i_credit_ok && i_up && packet_open_r);
+
+  // the source holds a header or payload flit, or retags it, until its last bit
+  a_held_flit_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held && $past(
+      held
+  ) |-> i_valid && (i_flit == $past(
+      i_flit
+  ) || i_flit == FLIT_CUT_END));
 
   // the trailer is the last flit of a packet
   a_end_follows_trailer :

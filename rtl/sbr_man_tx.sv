@@ -15,12 +15,12 @@ module sbr_man_tx
   localparam logic [PHASE_W-1:0] PHASE_MID = PHASE_W'(CYCLES_PER_HALF - 1);
 
   logic [PHASE_W-1:0] phase_r;
-  logic               second_r;
   logic               tx_r;
   logic               tx_nxt;
 
-  // the source picks the next bit two cycles ahead and holds its levels
-  // through the load cycle, so its choice can come straight from a flop
+  // The source picks the next bit two cycles ahead and holds both levels from
+  // the load cycle through the mid-bit edge, so they come straight from its
+  // flops and the second half needs no flop here.
   assign o_next = (phase_r == PHASE_REQUEST);
 
   always_comb begin
@@ -28,21 +28,17 @@ module sbr_man_tx
     if (phase_r == PHASE_LOAD) begin
       tx_nxt = i_first;
     end else if (phase_r == PHASE_MID) begin
-      tx_nxt = second_r;
+      tx_nxt = i_second;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r  <= '0;
-      second_r <= 1'b0;
-      tx_r     <= 1'b0;
+      phase_r <= '0;
+      tx_r    <= 1'b0;
     end else begin
       phase_r <= phase_r + 1'b1;
       tx_r    <= tx_nxt;
-      if (phase_r == PHASE_LOAD) begin
-        second_r <= i_second;
-      end
     end
   end
 
@@ -53,6 +49,11 @@ module sbr_man_tx
     assert (CYCLES_PER_BIT == 2 * CYCLES_PER_HALF && CYCLES_PER_BIT == 2 ** PHASE_W)
     else $error("bit time must be two half-bits and a power of two");
   end
+
+  a_second_half_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_r == PHASE_LOAD |=> $stable(
+      i_second
+  ) [* CYCLES_PER_HALF]);
 
   // the wire only moves at a half-bit edge
   a_edges_on_halves :

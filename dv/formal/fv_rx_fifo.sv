@@ -1,16 +1,23 @@
 module fv_rx_fifo
   import sbr_pkg::*;
-(
-    input logic  i_clk,
-    input logic  rst_n,
-    input logic  push,
-    input flit_t push_flit,
-    input logic  abort,
-    input logic  ready,
-    input logic  pick
+#(
+    parameter int unsigned INDEX_W = $clog2(FLIT_W)
+) (
+    input logic                     i_clk,
+    input logic                     rst_n,
+    input logic                     bit_write,
+    input logic       [INDEX_W-1:0] bit_index,
+    input logic                     flit_bit,
+    input logic                     push,
+    input flit_kind_e               push_kind,
+    input logic                     abort,
+    input logic                     ready,
+    input logic                     pick
 );
 
   localparam int unsigned DEPTH = BUF_DEPTH;
+  localparam logic [FLIT_W-1:0] TRAILER_SEEN = FLIT_W'(1) << END_TRAILER_SEEN_BIT;
+  localparam logic [INDEX_W:0] WHOLE_FLIT = (INDEX_W + 1)'(FLIT_W);
   localparam logic [CREDIT_W-1:0] FULL_COUNT = CREDIT_W'(DEPTH);
   localparam flit_t BAD_END = '{data: '0, kind: KIND_END_BAD};
 
@@ -25,8 +32,11 @@ module fv_rx_fifo
   ) u_dut (
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
+      .i_bit_write (bit_write),
+      .i_bit_index (bit_index),
+      .i_bit       (flit_bit),
       .i_push      (push),
-      .i_push_flit (push_flit),
+      .i_push_kind (push_kind),
       .i_abort     (abort),
       .o_full      (full),
       .o_flit      (flit),
@@ -43,6 +53,10 @@ module fv_rx_fifo
     first_r <= 1'b0;
   end
 
+  logic is_end;
+
+  assign is_end = (push_kind == KIND_END_GOOD) || (push_kind == KIND_END_BAD);
+
   // packet framing, observed only
   logic open_r;
 
@@ -52,14 +66,31 @@ module fv_rx_fifo
     end else if (abort) begin
       open_r <= 1'b0;
     end else if (push) begin
-      open_r <= push_flit.kind == KIND_HEAD || (push_flit.kind == KIND_BODY && open_r);
+      open_r <= push_kind == KIND_HEAD || (push_kind == KIND_BODY && open_r);
+    end
+  end
+
+  // bits of the flit in assembly arrive in wire order, and a flit cut short
+  // starts again at bit 0
+  logic [INDEX_W:0] assembly_bits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      assembly_bits_r <= '0;
+    end else if (push) begin
+      assembly_bits_r <= '0;
+    end else if (bit_write) begin
+      assembly_bits_r <= (INDEX_W + 1)'(bit_index) + 1'b1;
     end
   end
 
   always_comb begin
     if (first_r) assume (!rst_n);
-    if (!rst_n) assume (!push && !abort);
+    if (!rst_n) assume (!push && !abort && !bit_write);
     if (push) assume (!full);
+    if (bit_write) assume (!full && !push);
+    if (bit_write) assume (bit_index == '0 || (INDEX_W + 1)'(bit_index) == assembly_bits_r);
+    if (push && !is_end) assume (assembly_bits_r == WHOLE_FLIT);
   end
 
   // occupancy and pending end
@@ -90,6 +121,7 @@ module fv_rx_fifo
   // one tagged entry
   // An abort with a push in the same cycle turns the pushed flit into the bad
   // end. The receive path never does this, the unit testbench does.
+  logic                 fill_r;
   logic                 track_r;
   flit_t                track_flit_r;
   logic  [CREDIT_W-1:0] track_ahead_r;
@@ -98,23 +130,39 @@ module fv_rx_fifo
   logic                 track_start;
   logic                 track_read;
 
-  assign track_start = !track_r && push && pick;
+  // A header or payload entry is picked at its first bit and its data filled
+  // in as it arrives, an end entry at its push.
+  assign track_start = !track_r && push && (fill_r || (pick && is_end));
   assign track_read  = track_r && track_ahead_r == '0 && model_read_entry;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
+      fill_r          <= 1'b0;
       track_r         <= 1'b0;
       track_flit_r    <= BAD_END;
       track_ahead_r   <= '0;
       track_newest_r  <= 1'b0;
       track_current_r <= 1'b0;
     end else if (track_start) begin
+      fill_r <= 1'b0;
       track_r <= 1'b1;
-      track_flit_r <= abort ? BAD_END : push_flit;
-      track_ahead_r <= model_count_r - CREDIT_W'(model_read_entry);
-      track_newest_r <= 1'b1;
-      track_current_r <= !abort && (push_flit.kind == KIND_HEAD || (push_flit.kind == KIND_BODY && open_r));
-    end else if (track_r) begin
+      track_flit_r.kind <= abort ? KIND_END_BAD : push_kind;
+      if (abort || push_kind == KIND_END_GOOD) begin
+        track_flit_r.data <= '0;
+      end else if (push_kind == KIND_END_BAD) begin
+        track_flit_r.data <= TRAILER_SEEN;
+      end
+      track_ahead_r   <= model_count_r - CREDIT_W'(model_read_entry);
+      track_newest_r  <= 1'b1;
+      track_current_r <= !abort && (push_kind == KIND_HEAD || (push_kind == KIND_BODY && open_r));
+    end else if (!track_r) begin
+      if (!fill_r && bit_write && bit_index == '0 && pick) begin
+        fill_r <= 1'b1;
+      end
+      if (bit_write) begin
+        track_flit_r.data[bit_index] <= flit_bit;
+      end
+    end else begin
       if (track_read) begin
         track_r <= 1'b0;
       end else if (model_read_entry) begin
@@ -123,7 +171,7 @@ module fv_rx_fifo
       if (push) begin
         track_newest_r <= 1'b0;
       end
-      if (abort || (push && push_flit.kind != KIND_BODY)) begin
+      if (abort || (push && push_kind != KIND_BODY)) begin
         track_current_r <= 1'b0;
       end
       if (abort && !push && track_newest_r && !track_read) begin

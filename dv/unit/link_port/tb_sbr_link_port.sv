@@ -413,8 +413,11 @@ module tb_sbr_link_port;
         if (gen_flits[p][index].kind != KIND_END_BAD ||
             gen_flits[p][index].data[END_TRAILER_SEEN_BIT])
           accepted_flits[p]++;
+        // A header is taken after its last bit, so one whose bits are on the
+        // wire when the send side goes DOWN is still sent whole.
         if (gen_flits[p][index].kind == KIND_HEAD)
-          pkt_live[p][flit_packet[p][index]] = state[p].tx_up;
+          pkt_live[p][flit_packet[p][index]] = state[p].tx_up ||
+              (lp_in_packet[p] && lp_index[p] == 0 && lp_bits[p] != 0);
         offer_index[p]++;
       end
       if (tx_valid[p] && !accepted) begin

@@ -7,7 +7,7 @@ module tb_sbr_link_rx;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned DRAIN_CYCLES = 200;
   localparam int unsigned PROBE_DELAY = 16;
-  localparam int unsigned FULL_DELAY = 16;
+  localparam int unsigned FULL_DELAY = 5;
   localparam int unsigned QUIET_HALVES = 120;
   localparam int NOISE_PPM = 2000;
   localparam int NOISE_PACKETS = 150;
@@ -38,34 +38,41 @@ module tb_sbr_link_rx;
   localparam int M_PACKET = 2;
   localparam int M_WAIT_END = 3;
 
-  logic                    clk;
-  logic                    rst_n;
-  logic                    rx;
-  logic                    buf_full;
-  logic                    push;
-  flit_t                   push_flit;
-  logic                    abort;
-  logic                    token_return;
-  logic                    rx_token;
-  logic                    rx_rreq;
-  logic                    rx_xoff;
-  logic                    rx_xon;
-  logic                    rx_resync;
-  logic                    rx_resync_id;
-  logic                    rx_rack;
-  logic                    rx_rack_id;
-  logic  [RACK_FREE_W-1:0] rx_rack_free;
-  logic                    frame_error;
-  logic                    crc_error;
-  logic                    stomped;
-  logic                    locked;
+  logic                            clk;
+  logic                            rst_n;
+  logic                            rx;
+  logic                            buf_full;
+  logic                            bit_write;
+  logic       [$clog2(FLIT_W)-1:0] bit_index;
+  logic                            flit_bit;
+  logic                            push;
+  flit_kind_e                      push_kind;
+  flit_t                           push_flit;
+  logic                            abort;
+  logic                            token_return;
+  logic                            rx_token;
+  logic                            rx_rreq;
+  logic                            rx_xoff;
+  logic                            rx_xon;
+  logic                            rx_resync;
+  logic                            rx_resync_id;
+  logic                            rx_rack;
+  logic                            rx_rack_id;
+  logic       [   RACK_FREE_W-1:0] rx_rack_free;
+  logic                            frame_error;
+  logic                            crc_error;
+  logic                            stomped;
+  logic                            locked;
 
   sbr_link_rx dut (
       .i_clk         (clk),
       .i_rst_n       (rst_n),
       .i_rx          (rx),
+      .o_bit_write   (bit_write),
+      .o_bit_index   (bit_index),
+      .o_bit         (flit_bit),
       .o_push        (push),
-      .o_push_flit   (push_flit),
+      .o_push_kind   (push_kind),
       .o_abort       (abort),
       .i_buf_full    (buf_full),
       .o_token_return(token_return),
@@ -593,8 +600,9 @@ module tb_sbr_link_rx;
   end
   /* verilator lint_on ZERODLY */
 
-  // the full flag follows its place on the line by a few cycles, so that it
-  // never races the completion of the flit just before it
+  // The full flag follows its place on the line by a few cycles. It changes
+  // after the last bit of the flit before it and ahead of the first bit of the
+  // next flit, where the receiver samples it.
   always @(posedge clk) begin
     if (full_due > 0) begin
       full_due <= full_due - 1;
@@ -607,6 +615,45 @@ module tb_sbr_link_rx;
       probe_due <= probe_due - 1;
       if (probe_due == 1 && locked !== probe_expect) begin
         fail($sformatf("lock probe at %0t: expected %0d, seen %0d", $time, probe_expect, locked));
+      end
+    end
+  end
+
+  // The receiver writes header and payload bits into the open buffer slot.
+  // The monitor assembles them as the buffer does and checks that every
+  // stored flit had all of its bits written in order. End entries take their
+  // data from their kind.
+  logic [31:0] mon_word;
+  int          mon_bits;
+
+  always_comb begin
+    push_flit.kind = push_kind;
+    case (push_kind)
+      KIND_END_GOOD: push_flit.data = 32'h0;
+      KIND_END_BAD:  push_flit.data = 32'h1;
+      default:       push_flit.data = mon_word;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mon_bits <= 0;
+    end else begin
+      if (bit_write) begin
+        if (bit_index != 5'd0 && int'(bit_index) != mon_bits) begin
+          fail($sformatf("flit bit %0d written at %0t after %0d bits", bit_index, $time, mon_bits));
+        end
+        if (buf_full && bit_index == 5'd0)
+          fail($sformatf("flit started at %0t with the buffer full", $time));
+        if (push) fail($sformatf("flit bit written at %0t with a push", $time));
+        mon_word[bit_index] <= flit_bit;
+        mon_bits <= int'(bit_index) + 1;
+      end
+      if (push) begin
+        if ((push_kind == KIND_HEAD || push_kind == KIND_BODY) && mon_bits != FLIT_BITS) begin
+          fail($sformatf("flit pushed at %0t after %0d bits", $time, mon_bits));
+        end
+        mon_bits <= 0;
       end
     end
   end

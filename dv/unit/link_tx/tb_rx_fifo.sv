@@ -3,11 +3,15 @@ module tb_rx_fifo;
 
   localparam int unsigned DEPTH = BUF_DEPTH;
   localparam int unsigned WATCHDOG_CYCLES = 400_000;
-  localparam int unsigned RANDOM_CYCLES = 200_000;
+  localparam int unsigned RANDOM_CYCLES = 300_000;
+  localparam int unsigned INDEX_W = $clog2(FLIT_W);
   localparam flit_t BAD_END = '{data: '0, kind: KIND_END_BAD};
 
   logic                       clk;
   logic                       rst_n;
+  logic                       bit_write;
+  logic        [ INDEX_W-1:0] bit_index;
+  logic                       flit_bit;
   logic                       push;
   flit_t                      push_flit;
   logic                       abort;
@@ -33,6 +37,11 @@ module tb_rx_fifo;
   int unsigned                count_last_read_abort;
   int unsigned                count_full;
   int unsigned                count_push_abort;
+  int unsigned                count_cut_flit;
+
+  // the flit in assembly: its data is written a bit at a time before the push
+  logic        [  FLIT_W-1:0] assembly_word;
+  int unsigned                assembly_bits;
 
   initial begin
     clk = 1'b0;
@@ -53,8 +62,11 @@ module tb_rx_fifo;
   ) u_dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
+      .i_bit_write (bit_write),
+      .i_bit_index (bit_index),
+      .i_bit       (flit_bit),
       .i_push      (push),
-      .i_push_flit (push_flit),
+      .i_push_kind (push_flit.kind),
       .i_abort     (abort),
       .o_full      (full),
       .o_flit      (flit),
@@ -79,6 +91,16 @@ module tb_rx_fifo;
 
   // compare outputs with the model once the inputs of this cycle are set,
   // then advance the model as the clock edge will
+  // a stored end entry carries its data from its kind, header and payload
+  // entries the bits written since the last push
+  function automatic flit_t stored_flit(flit_t pushed);
+    flit_t value;
+    value = pushed;
+    if (pushed.kind == KIND_END_GOOD) value.data = '0;
+    if (pushed.kind == KIND_END_BAD) value.data = FLIT_W'(1) << END_TRAILER_SEEN_BIT;
+    return value;
+  endfunction
+
   task automatic step();
     bit read;
     #1;
@@ -109,7 +131,7 @@ module tb_rx_fifo;
         freed++;
       end
     end
-    if (push) model_q.push_back(push_flit);
+    if (push) model_q.push_back(stored_flit(push_flit));
     if (abort) begin
       if (model_q.size() != 0) begin
         model_q[$] = BAD_END;
@@ -130,18 +152,41 @@ module tb_rx_fifo;
   endfunction
 
   task automatic idle_inputs();
+    bit_write = 1'b0;
+    bit_index = '0;
+    flit_bit  = 1'b0;
     push      = 1'b0;
     push_flit = '0;
     abort     = 1'b0;
     ready     = 1'b0;
   endtask
 
+  // next bit of the flit in assembly, in wire order
+  task automatic drive_bit();
+    bit_write = 1'b1;
+    bit_index = INDEX_W'(assembly_bits);
+    flit_bit  = assembly_word[assembly_bits];
+    assembly_bits++;
+  endtask
+
+  // a whole flit written with no other activity, then pushed
+  task automatic push_whole(input flit_t value);
+    assembly_word = value.data;
+    assembly_bits = 0;
+    while (assembly_bits < FLIT_W) begin
+      idle_inputs();
+      drive_bit();
+      step();
+    end
+    idle_inputs();
+    push      = 1'b1;
+    push_flit = value;
+  endtask
+
   // directed: fill, retag the newest while full, drain
   task automatic test_fill_retag();
     for (int i = 0; i < DEPTH; i++) begin
-      idle_inputs();
-      push      = 1'b1;
-      push_flit = random_flit();
+      push_whole(random_flit());
       step();
     end
     idle_inputs();
@@ -158,9 +203,7 @@ module tb_rx_fifo;
 
   // directed: abort in the cycle the last entry leaves sets the pending end
   task automatic test_last_read_abort();
-    idle_inputs();
-    push      = 1'b1;
-    push_flit = '{data: 32'h1234_5678, kind: KIND_HEAD};
+    push_whole('{data: 32'h1234_5678, kind: KIND_HEAD});
     step();
     idle_inputs();
     ready = 1'b1;
@@ -170,8 +213,7 @@ module tb_rx_fifo;
     idle_inputs();
     if (!valid || flit !== BAD_END) fail("pending end missing after last-read abort");
     // a new packet arriving behind the pending end
-    push      = 1'b1;
-    push_flit = '{data: 32'h0000_00aa, kind: KIND_HEAD};
+    push_whole('{data: 32'h0000_00aa, kind: KIND_HEAD});
     step();
     idle_inputs();
     ready = 1'b1;
@@ -183,10 +225,8 @@ module tb_rx_fifo;
 
   // directed: abort with a push in the same cycle tags the pushed entry
   task automatic test_push_abort();
-    idle_inputs();
-    push      = 1'b1;
-    push_flit = '{data: 32'h0000_0001, kind: KIND_BODY};
-    abort     = 1'b1;
+    push_whole('{data: 32'h0000_0001, kind: KIND_BODY});
+    abort = 1'b1;
     count_push_abort++;
     step();
     idle_inputs();
@@ -196,38 +236,68 @@ module tb_rx_fifo;
     step();
   endtask
 
-  // random traffic with legal aborts
+  // random traffic with legal aborts and flits cut short
   task automatic test_random();
-    bit open;
-    bit entered;
+    bit          open;
+    bit          assembling;
+    bit          cut;
+    flit_t       next_flit;
+    int unsigned wanted_bits;
+    int unsigned cut_at;
+    int unsigned ready_percent;
+    open          = 1'b0;
+    assembling    = 1'b0;
+    ready_percent = 45;
     for (int i = 0; i < RANDOM_CYCLES; i++) begin
       idle_inputs();
-      ready = ($urandom_range(99) < 45);
-      if (model_q.size() < DEPTH && $urandom_range(99) < 40) begin
-        push           = 1'b1;
-        push_flit      = random_flit();
-        push_flit.kind = open ? KIND_BODY : KIND_HEAD;
+      // slow reads in some stretches, so that the buffer fills up
+      if (i % 1000 == 0) ready_percent = ($urandom_range(1) != 0) ? 45 : 2;
+      ready = ($urandom_range(99) < ready_percent);
+      cut   = 1'b0;
+
+      // a flit starts only while a slot is free
+      if (!assembling && model_q.size() < DEPTH && $urandom_range(99) < 30) begin
+        assembling     = 1'b1;
+        assembly_word  = $urandom;
+        assembly_bits  = 0;
+        next_flit      = random_flit();
+        next_flit.data = assembly_word;
+        if (!open) next_flit.kind = KIND_HEAD;
+        else if ($urandom_range(99) < 25) begin
+          next_flit.kind = ($urandom_range(1) != 0) ? KIND_END_GOOD : KIND_END_BAD;
+        end else next_flit.kind = KIND_BODY;
+        // an end entry ignores any bits written into its slot
+        wanted_bits = (next_flit.kind == KIND_HEAD || next_flit.kind == KIND_BODY) ?
+            FLIT_W : $urandom_range(FLIT_W);
+        cut_at = ($urandom_range(99) < 5) ? $urandom_range(FLIT_W - 1) : FLIT_W + 1;
       end
-      // an abort needs a packet whose header entered and whose end did not,
-      // and never a second pending end
-      if (open && entered && $urandom_range(
-              99
-          ) < 4 && !(model_pending && model_q.size() == 0 && !push)) begin
-        abort = 1'b1;
-      end
-      if (push) begin
-        entered = 1'b1;
-        if (!open) open = 1'b1;
-        else if (!abort && $urandom_range(99) < 25) begin
-          push_flit.kind = ($urandom_range(1) != 0) ? KIND_END_GOOD : KIND_END_BAD;
-          open = 1'b0;
-          entered = 1'b0;
+
+      if (assembling) begin
+        if (assembly_bits == cut_at) begin
+          cut = 1'b1;
+        end else if (assembly_bits < wanted_bits) begin
+          if ($urandom_range(99) < 80) drive_bit();
+        end else if ($urandom_range(99) < 50) begin
+          push      = 1'b1;
+          push_flit = next_flit;
         end
       end
-      if (abort) begin
-        open    = 1'b0;
-        entered = 1'b0;
+
+      // an abort needs a packet whose header entered and whose end did not,
+      // and never a second pending end
+      if (open && (cut || $urandom_range(
+              999
+          ) < 15) && !(push && push_flit.kind != KIND_BODY) &&
+              !(model_pending && model_q.size() == 0 && !push)) begin
+        abort = 1'b1;
       end
+      if (cut && !abort && open) cut = 1'b0;
+
+      if (cut) count_cut_flit++;
+      if (push || abort || cut) assembling = 1'b0;
+      if (push) open = (push_flit.kind == KIND_HEAD || push_flit.kind == KIND_BODY);
+      if (abort) open = 1'b0;
+
       if (model_q.size() == DEPTH) count_full++;
       if (abort && model_q.size() == 1 && !model_pending && ready && !push) begin
         count_last_read_abort++;
@@ -257,10 +327,11 @@ module tb_rx_fifo;
     test_random();
 
     $display(
-        "rx_fifo: reads %0d freed %0d retags %0d pending %0d last-read aborts %0d full %0d push+abort %0d",
+        "rx_fifo: reads %0d freed %0d retags %0d pending %0d last-read aborts %0d full %0d push+abort %0d cut flits %0d",
         reads, freed, count_retag, count_pending, count_last_read_abort, count_full,
-        count_push_abort);
-    if (count_last_read_abort < 10 || count_full < 100 || count_pending < 10) begin
+        count_push_abort, count_cut_flit);
+    if (count_last_read_abort < 10 || count_full < 100 || count_pending < 10 ||
+        count_push_abort < 10 || count_cut_flit < 10) begin
       fail("random run missed a corner");
     end
     if (errors == 0) begin
