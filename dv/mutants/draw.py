@@ -88,7 +88,7 @@ def main():
         "id\tfile\tline\toperator\told\tnew\ttest"]
     data = [row for row in rows if not row.startswith("#")][1:]
     taken = {(row.split("\t")[1], row.split("\t")[2]) for row in data}
-    next_id = len(data) + 1
+    next_id = max((int(row.split("\t")[0][1:]) for row in data), default=0) + 1
 
     pools = {"control": [], "data": []}
     for file in options.files:
