@@ -681,6 +681,8 @@ module tb_memctl
     end
     @(negedge clk);
     rst_n = 1'b1;
+    #1;
+    if (status != '0) fail("status not zero after reset");
   endtask
 
   // tests
@@ -888,6 +890,8 @@ module tb_memctl
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+    #1;
+    if (status != '0) fail("status not zero after reset");
 
     unique case (test_name)
       "unit_memctl_boot": test_boot(12);
@@ -899,7 +903,7 @@ module tb_memctl
       "unit_memctl_all": begin
         test_boot(4);
         test_chain(3);
-        test_reload(4);
+        test_reload(6);
         test_watchdog(3);
         test_power(6);
         test_reset(2);
