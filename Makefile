@@ -8,7 +8,7 @@ FILELIST := rtl/sbr_top.f
 BUILDS := default small mid
 PARAMS_default :=
 PARAMS_small := -GHUB_ID=4\'d1 -GNUM_MEMS=2 -GADDR_W=9 -GNUM_SEGS=8
-PARAMS_mid := -GHUB_ID=4\'d3 -GNUM_MEMS=4 -GADDR_W=10 -GNUM_SEGS=16
+PARAMS_mid := -GHUB_ID=4\'d3 -GNUM_MEMS=4 -GADDR_W=10 -GNUM_SEGS=64
 
 include tools/tools.mk
 -include dv/murphi/model.mk

@@ -81,6 +81,24 @@ package sbr_model_pkg;
   int unsigned commit_length[MODEL_MAX_HUBS];
   bit commit_capture[MODEL_MAX_HUBS];
 
+  // memory side as sbr_mem_model_pkg predicts it; a clear mask bit is not predicted
+  logic [2:0] live_state[MODEL_MAX_HUBS][MODEL_MAX_MEMS];
+  logic live_timeout[MODEL_MAX_HUBS][MODEL_MAX_MEMS];
+  logic [15:0] live_row[MODEL_MAX_HUBS][MODEL_MAX_MEMS];
+  logic [31:0] live_mask[MODEL_MAX_HUBS][MODEL_MAX_MEMS];
+  logic [31:0] record_mask[MODEL_MAX_HUBS][MODEL_MAX_MEMS];
+  logic [15:0] seq_status[MODEL_MAX_HUBS];
+  logic [15:0] seq_status_mask[MODEL_MAX_HUBS];
+  logic [IRQ_W-1:0] irq_unknown[MODEL_MAX_HUBS];
+
+  // segments; they keep their state through a reset of their hub
+  typedef logic [MAX_SHIFT_BITS-1:0] seg_bits_t;
+  int unsigned seg_length[MODEL_MAX_HUBS][MODEL_MAX_SEGS];
+  seg_bits_t seg_capture_value[MODEL_MAX_HUBS][MODEL_MAX_SEGS];
+  seg_bits_t seg_shift_reg[MODEL_MAX_HUBS][MODEL_MAX_SEGS];
+  seg_bits_t seg_update_reg[MODEL_MAX_HUBS][MODEL_MAX_SEGS];
+  int unsigned seg_updates[MODEL_MAX_HUBS][MODEL_MAX_SEGS];
+
   // helpers for packets
   function automatic word_t cmd_header(int unsigned hop, int unsigned opcode, int unsigned length,
                                        int unsigned seq, int unsigned arg);
@@ -178,7 +196,15 @@ package sbr_model_pkg;
     for (int m = 0; m < MODEL_MAX_MEMS; m++) begin
       reg_record_state[hub][m] = '0;
       reg_record_row[hub][m]   = '0;
+      live_state[hub][m] = '0;
+      live_timeout[hub][m] = 1'b0;
+      live_row[hub][m] = '0;
+      live_mask[hub][m] = 32'h0000_ffff;
+      record_mask[hub][m] = '1;
     end
+    seq_status[hub] = '0;
+    seq_status_mask[hub] = '1;
+    irq_unknown[hub] = '0;
     for (int p = 0; p < 2; p++) begin
       for (int c = 0; c < 3; c++) hw_counter[hub][p][c] = 0;
     end
@@ -292,16 +318,14 @@ package sbr_model_pkg;
       REG_IRQ_STATUS: begin
         for (int b = 0; b < IRQ_W; b++) begin
           data[b] = (reg_irq_status[hub][b] === 1'b1);
-          mask[b] = (reg_irq_status[hub][b] !== 1'bx);
+          mask[b] = (reg_irq_status[hub][b] !== 1'bx) && !irq_unknown[hub][b];
         end
       end
       REG_IRQ_ENABLE: data = 32'(reg_irq_enable[hub]);
       REG_BOOT_CTRL: data = reg_boot_ctrl[hub];
       REG_SEQ_STATUS: begin
-        // the state encoding is not specified; running and ready follow the model
-        data = '0;
-        data[4] = hw_seq_running[hub];
-        mask = 32'hffff_fff8;
+        data = 32'(seq_status[hub]);
+        mask = {16'hffff, seq_status_mask[hub]};
       end
       REG_MARCH_LEN: data = 32'(reg_march_len[hub]);
       default: begin
@@ -311,17 +335,26 @@ package sbr_model_pkg;
           // march c- names six elements, the last two have no stated reset value
           if (index >= 6) mask = 32'hffff_f800;
         end else if (addr >= REG_LIVE0 && addr < REG_LIVE0 + cfg_num_mems[hub]) begin
-          // no run in this model: NOT_RUN, no timeout; the row has no stated reset value
-          data = '0;
-          mask = 32'h0000_ffff;
+          index = addr - REG_LIVE0;
+          data = {
+            live_row[hub][index], 11'd0, live_timeout[hub][index], 1'b0, live_state[hub][index]
+          };
+          mask = live_mask[hub][index];
         end else if (addr >= REG_RECORD0 && addr < REG_RECORD0 + cfg_num_mems[hub]) begin
           index = addr - REG_RECORD0;
           data  = {reg_record_row[hub][index], 13'd0, reg_record_state[hub][index]};
+          mask  = record_mask[hub][index];
         end else begin
           return ACC_BAD_ADDR;
         end
       end
     endcase
+    for (int b = 0; b < 32; b++) begin
+      if (data[b] === 1'bx) begin
+        data[b] = 1'b0;
+        mask[b] = 1'b0;
+      end
+    end
     return ACC_OK;
   endfunction
 
@@ -345,6 +378,7 @@ package sbr_model_pkg;
       REG_IRQ_STATUS: begin
         for (int b = 0; b < IRQ_W; b++) begin
           if (data[b] && reg_irq_status[hub][b] !== 1'bx) reg_irq_status[hub][b] = 1'b0;
+          if (data[b]) irq_unknown[hub][b] = 1'b0;
         end
         return ACC_OK;
       end
@@ -377,6 +411,7 @@ package sbr_model_pkg;
           row_mask = 16'((32'd1 << row_w(hub)) - 1);
           reg_record_state[hub][index] = data[2:0];
           reg_record_row[hub][index] = data[31:16] & row_mask;
+          record_mask[hub][index] = '1;
           return ACC_OK;
         end
         // live registers are read-only, everything else is unmapped
@@ -439,6 +474,51 @@ package sbr_model_pkg;
   function automatic void model_commit_aborted(int unsigned hub);
     bank_aborted[hub][commit_bank[hub]] = 1'b1;
     commit_busy[hub] = 1'b0;
+  endfunction
+
+  function automatic void model_seg_config(int unsigned hub, int unsigned seg, int unsigned length,
+                                           seg_bits_t capture_value);
+    seg_length[hub][seg] = length;
+    seg_capture_value[hub][seg] = capture_value;
+    seg_shift_reg[hub][seg] = '0;
+    seg_update_reg[hub][seg] = '0;
+    seg_updates[hub][seg] = 0;
+  endfunction
+
+  // after a stop the number of shifts is not specified, so the testbench copies the segment
+  function automatic void model_seg_set_shift_reg(int unsigned hub, int unsigned seg,
+                                                  seg_bits_t value);
+    seg_shift_reg[hub][seg] = value & ((seg_bits_t'(1) << seg_length[hub][seg]) - 1);
+  endfunction
+
+  // one segment through a commit: capture, shift of the bank bits, update
+  function automatic void model_seg_commit(int unsigned hub, int unsigned seg, int unsigned bank,
+                                           int unsigned length, bit capture,
+                                           output bit scan_out[$]);
+    int unsigned seg_len = seg_length[hub][seg];
+    seg_bits_t shift_reg = capture ? seg_capture_value[hub][seg] : seg_shift_reg[hub][seg];
+    scan_out = {};
+    shift_reg &= (seg_bits_t'(1) << seg_len) - 1;
+    for (int k = 0; k < length; k++) begin
+      scan_out.push_back(shift_reg[0]);
+      shift_reg = (shift_reg >> 1) |
+          (seg_bits_t'(bank_data[hub][bank][k/32][k%32]) << (seg_len - 1));
+    end
+    seg_shift_reg[hub][seg]  = shift_reg;
+    seg_update_reg[hub][seg] = shift_reg;
+    seg_updates[hub][seg]++;
+  endfunction
+
+  // a commit that ended with its update pulse
+  function automatic void model_commit_complete(int unsigned hub);
+    bit scan_out[$];
+    model_seg_commit(hub, commit_segment[hub], commit_bank[hub], commit_length[hub],
+                     commit_capture[hub], scan_out);
+    model_commit_done(hub, scan_out);
+  endfunction
+
+  function automatic logic model_bank_bit(int unsigned hub, int unsigned bank, int unsigned k);
+    return bank_data[hub][bank][k/32][k%32];
   endfunction
 
   // a command's own effect, after the sequence rule

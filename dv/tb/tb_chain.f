@@ -1,7 +1,11 @@
 +incdir+dv/tb
 -f rtl/sbr_top.f
 dv/model/sbr_model.sv
+dv/model/sbr_mem_model.sv
 dv/bfm/sbr_wire.sv
 dv/bfm/sbr_tester.sv
+dv/bfm/sbr_sram.sv
+dv/bfm/sbr_power.sv
+dv/bfm/sbr_segment_bank.sv
 dv/tb/tb_chain_monitor.sv
 dv/tb/tb_chain.sv

@@ -3,6 +3,7 @@
 module tb_chain;
   import sbr_pkg::*;
   import sbr_model_pkg::*;
+  import sbr_mem_model_pkg::*;
 
   localparam int unsigned NUM_HUBS = 3;
   localparam int unsigned LAST_HUB = NUM_HUBS - 1;
@@ -27,7 +28,7 @@ module tb_chain;
   localparam logic [3:0] HUB2_ID = 4'd3;
   localparam int unsigned HUB2_MEMS = 4;
   localparam int unsigned HUB2_ADDR_W = 10;
-  localparam int unsigned HUB2_SEGS = 16;
+  localparam int unsigned HUB2_SEGS = 64;
   localparam int unsigned HUB2_WORDS[HUB2_MEMS] = '{1024, 512, 1024, 256};
   localparam int unsigned COL_BITS = 2;
 
@@ -58,18 +59,32 @@ module tb_chain;
   logic rst1_n = 1'b0;
   logic rst2_n = 1'b0;
 
+  // +hop_ppm=N makes every hub N ppm faster than the sender upstream of it
+  real hub_period_ns[3] = '{HUB0_PERIOD_NS, HUB1_PERIOD_NS, HUB2_PERIOD_NS};
+  int hop_ppm = 0;
+  bit hop_ppm_set = 1'b0;
+
+  initial begin
+    if ($value$plusargs("hop_ppm=%d", hop_ppm)) begin
+      hop_ppm_set = 1'b1;
+      for (int h = 0; h < 3; h++) begin
+        hub_period_ns[h] = TESTER_PERIOD_NS / ((1.0 + real'(hop_ppm) * 1.0e-6) ** (h + 1));
+      end
+    end
+  end
+
   initial forever #(TESTER_PERIOD_NS / 2.0) clk_ref = !clk_ref;
   initial begin
     #0.37;
-    forever #(HUB0_PERIOD_NS / 2.0) clk0 = !clk0;
+    forever #(hub_period_ns[0] / 2.0) clk0 = !clk0;
   end
   initial begin
     #0.81;
-    forever #(HUB1_PERIOD_NS / 2.0) clk1 = !clk1;
+    forever #(hub_period_ns[1] / 2.0) clk1 = !clk1;
   end
   initial begin
     #1.29;
-    forever #(HUB2_PERIOD_NS / 2.0) clk2 = !clk2;
+    forever #(hub_period_ns[2] / 2.0) clk2 = !clk2;
   end
 
   longint unsigned ref_cycle = 0;
@@ -145,6 +160,16 @@ module tb_chain;
   // hub 1 toward hub 2
   tb_chain_monitor #(.HALF_NS(4.0 * HUB1_PERIOD_NS)) mon_dn1 (.i_wire(dn1_tx));
 
+  initial begin
+    #0.01;
+    if (hop_ppm_set) begin
+      mon_rsp.set_half_ns(4.0 * hub_period_ns[0]);
+      mon_dn0.set_half_ns(4.0 * hub_period_ns[0]);
+      mon_up1.set_half_ns(4.0 * hub_period_ns[1]);
+      mon_dn1.set_half_ns(4.0 * hub_period_ns[1]);
+    end
+  end
+
   // whether the first XOFF of hub 0 toward hub 1 met an answer of hub 1 in progress
   bit xoff_probe = 1'b0;
   bit xoff_in_packet = 1'b0;
@@ -167,8 +192,12 @@ module tb_chain;
   logic [NUM_HUBS-1:0] pready;
   logic [NUM_HUBS-1:0] pslverr;
 
-  logic [NUM_HUBS-1:0] pwr_good = '0;
-  logic [NUM_HUBS-1:0] wake_req = '0;
+  logic [NUM_HUBS-1:0] pwr_good;
+  logic [NUM_HUBS-1:0] wake_req;
+  logic [NUM_HUBS-1:0] rep_sdo;
+  logic [HUB0_MEMS-1:0][31:0] tb_rdata0;
+  logic [HUB1_MEMS-1:0][31:0] tb_rdata1;
+  logic [HUB2_MEMS-1:0][31:0] tb_rdata2;
   logic [NUM_HUBS-1:0] wake_ack;
   logic [NUM_HUBS-1:0] mem_ready;
   logic [NUM_HUBS-1:0] irq;
@@ -195,6 +224,9 @@ module tb_chain;
   logic [31:0] tb_wdata2;
   logic [HUB2_MEMS-1:0] tb_sel2;
   logic [HUB2_SEGS-1:0] seg_sel2;
+  logic [HUB0_SEGS-1:0] seg_tdo0;
+  logic [HUB1_SEGS-1:0] seg_tdo1;
+  logic [HUB2_SEGS-1:0] seg_tdo2;
 
   assign any_tb_sel  = {|tb_sel2, |tb_sel1, |tb_sel0};
   assign any_seg_sel = {|seg_sel2, |seg_sel1, |seg_sel0};
@@ -232,17 +264,17 @@ module tb_chain;
       .o_tb_wdata(tb_wdata0),
       .o_tb_we(tb_we[0]),
       .o_tb_sel(tb_sel0),
-      .i_tb_rdata('0),
+      .i_tb_rdata(tb_rdata0),
       .o_rep_shift(rep_shift[0]),
       .o_rep_sdi(rep_sdi[0]),
       .o_rep_update(rep_update[0]),
-      .i_rep_sdo(1'b0),
+      .i_rep_sdo(rep_sdo[0]),
       .o_seg_sel(seg_sel0),
       .o_seg_capture(seg_capture[0]),
       .o_seg_shift(seg_shift[0]),
       .o_seg_update(seg_update[0]),
       .o_seg_tdi(seg_tdi[0]),
-      .i_seg_tdo('0)
+      .i_seg_tdo(seg_tdo0)
   );
 
   sbr_top #(
@@ -276,17 +308,17 @@ module tb_chain;
       .o_tb_wdata(tb_wdata1),
       .o_tb_we(tb_we[1]),
       .o_tb_sel(tb_sel1),
-      .i_tb_rdata('0),
+      .i_tb_rdata(tb_rdata1),
       .o_rep_shift(rep_shift[1]),
       .o_rep_sdi(rep_sdi[1]),
       .o_rep_update(rep_update[1]),
-      .i_rep_sdo(1'b0),
+      .i_rep_sdo(rep_sdo[1]),
       .o_seg_sel(seg_sel1),
       .o_seg_capture(seg_capture[1]),
       .o_seg_shift(seg_shift[1]),
       .o_seg_update(seg_update[1]),
       .o_seg_tdi(seg_tdi[1]),
-      .i_seg_tdo('0)
+      .i_seg_tdo(seg_tdo1)
   );
 
   sbr_top #(
@@ -320,17 +352,261 @@ module tb_chain;
       .o_tb_wdata(tb_wdata2),
       .o_tb_we(tb_we[2]),
       .o_tb_sel(tb_sel2),
-      .i_tb_rdata('0),
+      .i_tb_rdata(tb_rdata2),
       .o_rep_shift(rep_shift[2]),
       .o_rep_sdi(rep_sdi[2]),
       .o_rep_update(rep_update[2]),
-      .i_rep_sdo(1'b0),
+      .i_rep_sdo(rep_sdo[2]),
       .o_seg_sel(seg_sel2),
       .o_seg_capture(seg_capture[2]),
       .o_seg_shift(seg_shift[2]),
       .o_seg_update(seg_update[2]),
       .o_seg_tdi(seg_tdi[2]),
-      .i_seg_tdo('0)
+      .i_seg_tdo(seg_tdo2)
+  );
+
+  // segments behind each hub
+
+  localparam int unsigned SEG_MAX_BITS = 4096;
+
+  // lengths from 1 to 4,096 bits, the boundaries of the shift tests first
+  function automatic int unsigned segment_bits(int unsigned h, int unsigned s);
+    int unsigned hub0[8] = '{1, 31, 32, 33, 255, 256, 257, 4096};
+    int unsigned first[10] = '{1, 31, 32, 33, 255, 256, 257, 4095, 4096, 4096};
+    if (h == 0) return hub0[s];
+    if (h == 1 && s < 8) return first[9-s];
+    if (h == 2 && s < 10) return first[s];
+    if (h == 2 && s == 63) return 4096;
+    return ((s * 32'd2654435761 + h * 32'd40503) >> 8) % 4096 + 1;
+  endfunction
+
+  sbr_segment_bank #(
+      .NUM_SEGS(HUB0_SEGS),
+      .MAX_LENGTH(SEG_MAX_BITS)
+  ) segments0 (
+      .i_clk(clk0),
+      .i_sel(seg_sel0),
+      .i_capture(seg_capture[0]),
+      .i_shift(seg_shift[0]),
+      .i_update(seg_update[0]),
+      .i_tdi(seg_tdi[0]),
+      .o_tdo(seg_tdo0)
+  );
+
+  sbr_segment_bank #(
+      .NUM_SEGS(HUB1_SEGS),
+      .MAX_LENGTH(SEG_MAX_BITS)
+  ) segments1 (
+      .i_clk(clk1),
+      .i_sel(seg_sel1),
+      .i_capture(seg_capture[1]),
+      .i_shift(seg_shift[1]),
+      .i_update(seg_update[1]),
+      .i_tdi(seg_tdi[1]),
+      .o_tdo(seg_tdo1)
+  );
+
+  sbr_segment_bank #(
+      .NUM_SEGS(HUB2_SEGS),
+      .MAX_LENGTH(SEG_MAX_BITS)
+  ) segments2 (
+      .i_clk(clk2),
+      .i_sel(seg_sel2),
+      .i_capture(seg_capture[2]),
+      .i_shift(seg_shift[2]),
+      .i_update(seg_update[2]),
+      .i_tdi(seg_tdi[2]),
+      .o_tdo(seg_tdo2)
+  );
+
+  // unrolled, these loops copy a 4,096-bit mask into the C++ once per segment
+  initial begin
+    /*verilator unroll_disable*/
+    for (int s = 0; s < HUB0_SEGS; s++) segments0.set_length(s, segment_bits(0, s));
+    /*verilator unroll_disable*/
+    for (int s = 0; s < HUB1_SEGS; s++) segments1.set_length(s, segment_bits(1, s));
+    /*verilator unroll_disable*/
+    for (int s = 0; s < HUB2_SEGS; s++) segments2.set_length(s, segment_bits(2, s));
+  end
+
+  // segment state by hub
+
+  logic [SEG_MAX_BITS-1:0] seg_capture_value[NUM_HUBS][MAX_SEGS];
+
+  function automatic void seg_load_capture(int unsigned h, int unsigned s,
+                                           logic [SEG_MAX_BITS-1:0] value);
+    seg_capture_value[h][s] = value;
+    case (h)
+      0: segments0.set_capture_value(s, value);
+      1: segments1.set_capture_value(s, value);
+      default: segments2.set_capture_value(s, value);
+    endcase
+  endfunction
+
+  function automatic logic [SEG_MAX_BITS-1:0] seg_shift_hw(int unsigned h, int unsigned s);
+    case (h)
+      0: return segments0.shift_reg[s];
+      1: return segments1.shift_reg[s];
+      default: return segments2.shift_reg[s];
+    endcase
+  endfunction
+
+  function automatic logic [SEG_MAX_BITS-1:0] seg_update_hw(int unsigned h, int unsigned s);
+    case (h)
+      0: return segments0.update_reg[s];
+      1: return segments1.update_reg[s];
+      default: return segments2.update_reg[s];
+    endcase
+  endfunction
+
+  function automatic int unsigned seg_updates_hw(int unsigned h, int unsigned s);
+    case (h)
+      0: return segments0.updates[s];
+      1: return segments1.updates[s];
+      default: return segments2.updates[s];
+    endcase
+  endfunction
+
+  function automatic int unsigned seg_conflicts_hw(int unsigned h, int unsigned s);
+    case (h)
+      0: return segments0.conflicts[s];
+      1: return segments1.conflicts[s];
+      default: return segments2.conflicts[s];
+    endcase
+  endfunction
+
+  // sram instances and power controllers behind each hub
+
+  sbr_sram_set #(
+      .HUB(0),
+      .NUM_MEMS(HUB0_MEMS),
+      .ADDR_W(HUB0_ADDR_W),
+      .MEM_WORDS(HUB0_WORDS),
+      .COL_BITS(COL_BITS)
+  ) srams0 (
+      .i_clk(clk0),
+      .i_rst_n(rst0_n),
+      .i_tb_addr(tb_addr0),
+      .i_tb_wdata(tb_wdata0),
+      .i_tb_we(tb_we[0]),
+      .i_tb_sel(tb_sel0),
+      .o_tb_rdata(tb_rdata0),
+      .i_rep_shift(rep_shift[0]),
+      .i_rep_sdi(rep_sdi[0]),
+      .i_rep_update(rep_update[0]),
+      .o_rep_sdo(rep_sdo[0])
+  );
+
+  sbr_sram_set #(
+      .HUB(1),
+      .NUM_MEMS(HUB1_MEMS),
+      .ADDR_W(HUB1_ADDR_W),
+      .MEM_WORDS(HUB1_WORDS),
+      .COL_BITS(COL_BITS)
+  ) srams1 (
+      .i_clk(clk1),
+      .i_rst_n(rst1_n),
+      .i_tb_addr(tb_addr1),
+      .i_tb_wdata(tb_wdata1),
+      .i_tb_we(tb_we[1]),
+      .i_tb_sel(tb_sel1),
+      .o_tb_rdata(tb_rdata1),
+      .i_rep_shift(rep_shift[1]),
+      .i_rep_sdi(rep_sdi[1]),
+      .i_rep_update(rep_update[1]),
+      .o_rep_sdo(rep_sdo[1])
+  );
+
+  sbr_sram_set #(
+      .HUB(2),
+      .NUM_MEMS(HUB2_MEMS),
+      .ADDR_W(HUB2_ADDR_W),
+      .MEM_WORDS(HUB2_WORDS),
+      .COL_BITS(COL_BITS)
+  ) srams2 (
+      .i_clk(clk2),
+      .i_rst_n(rst2_n),
+      .i_tb_addr(tb_addr2),
+      .i_tb_wdata(tb_wdata2),
+      .i_tb_we(tb_we[2]),
+      .i_tb_sel(tb_sel2),
+      .o_tb_rdata(tb_rdata2),
+      .i_rep_shift(rep_shift[2]),
+      .i_rep_sdi(rep_sdi[2]),
+      .i_rep_update(rep_update[2]),
+      .o_rep_sdo(rep_sdo[2])
+  );
+
+  sbr_power #(
+      .HUB(0),
+      .NUM_MEMS(HUB0_MEMS),
+      .NUM_SEGS(HUB0_SEGS)
+  ) power0 (
+      .i_clk(clk0),
+      .i_rst_n(rst0_n),
+      .o_pwr_good(pwr_good[0]),
+      .o_wake_req(wake_req[0]),
+      .i_wake_ack(wake_ack[0]),
+      .i_mem_ready(mem_ready[0]),
+      .i_tb_sel(tb_sel0),
+      .i_rep_shift(rep_shift[0]),
+      .i_rep_update(rep_update[0]),
+      .i_seg_sel(seg_sel0),
+      .i_seg_update(seg_update[0]),
+      .i_psel(psel[0]),
+      .i_penable(penable[0]),
+      .i_pwrite(pwrite[0]),
+      .i_paddr(paddr[0]),
+      .i_prdata(prdata[0]),
+      .i_pready(pready[0])
+  );
+
+  sbr_power #(
+      .HUB(1),
+      .NUM_MEMS(HUB1_MEMS),
+      .NUM_SEGS(HUB1_SEGS)
+  ) power1 (
+      .i_clk(clk1),
+      .i_rst_n(rst1_n),
+      .o_pwr_good(pwr_good[1]),
+      .o_wake_req(wake_req[1]),
+      .i_wake_ack(wake_ack[1]),
+      .i_mem_ready(mem_ready[1]),
+      .i_tb_sel(tb_sel1),
+      .i_rep_shift(rep_shift[1]),
+      .i_rep_update(rep_update[1]),
+      .i_seg_sel(seg_sel1),
+      .i_seg_update(seg_update[1]),
+      .i_psel(psel[1]),
+      .i_penable(penable[1]),
+      .i_pwrite(pwrite[1]),
+      .i_paddr(paddr[1]),
+      .i_prdata(prdata[1]),
+      .i_pready(pready[1])
+  );
+
+  sbr_power #(
+      .HUB(2),
+      .NUM_MEMS(HUB2_MEMS),
+      .NUM_SEGS(HUB2_SEGS)
+  ) power2 (
+      .i_clk(clk2),
+      .i_rst_n(rst2_n),
+      .o_pwr_good(pwr_good[2]),
+      .o_wake_req(wake_req[2]),
+      .i_wake_ack(wake_ack[2]),
+      .i_mem_ready(mem_ready[2]),
+      .i_tb_sel(tb_sel2),
+      .i_rep_shift(rep_shift[2]),
+      .i_rep_update(rep_update[2]),
+      .i_seg_sel(seg_sel2),
+      .i_seg_update(seg_update[2]),
+      .i_psel(psel[2]),
+      .i_penable(penable[2]),
+      .i_pwrite(pwrite[2]),
+      .i_paddr(paddr[2]),
+      .i_prdata(prdata[2]),
+      .i_pready(pready[2])
   );
 
   // result bookkeeping
@@ -383,17 +659,15 @@ module tb_chain;
     end
   endfunction
 
-  // the sequencer only starts on a wake request, and no commit is ever sent here
+  // set by the shift tests from an accepted commit until its end has been checked
+  bit [NUM_HUBS-1:0] seg_commit_open = '0;
+
+  // the sequencer only starts on a wake request; the segments move only for an accepted commit
   function automatic void idle_pins(int unsigned h);
-    pin_check(h, !(wake_req[h] == 1'b0 && wake_ack[h] !== 1'b0),
-              "o_wake_ack without a wake request");
-    pin_check(h, !(wake_req[h] == 1'b0 && mem_ready[h] !== 1'b0),
-              "o_mem_ready without a wake request");
-    pin_check(h, any_tb_sel[h] === 1'b0, "test bus selected with the march engine idle");
-    pin_check(h, rep_shift[h] === 1'b0 && rep_update[h] === 1'b0, "repair chain active");
+    pin_check(h, mem_error_count[h] == 0, {"memory side: ", mem_first_error[h]});
     pin_check(h,
-              any_seg_sel[h] === 1'b0 && seg_shift[h] === 1'b0 && seg_update[h] === 1'b0 &&
-              seg_capture[h] === 1'b0,
+              seg_commit_open[h] || (any_seg_sel[h] === 1'b0 && seg_shift[h] === 1'b0 &&
+                                     seg_update[h] === 1'b0 && seg_capture[h] === 1'b0),
               "segment interface active without a commit");
   endfunction
 
@@ -925,8 +1199,6 @@ module tb_chain;
     bit up;
     bit ok;
     model_setup();
-    pwr_good = '1;
-    wake_req = '0;
     ref_cycles(RESET_CYCLES);
     fork
       begin

@@ -6,6 +6,7 @@ module tb_chain_monitor #(
     input logic i_wire
 );
 
+  localparam logic [4:0] INFO_IDLE = 5'h01;
   localparam logic [4:0] INFO_START = 5'h02;
   localparam logic [4:0] INFO_END = 5'h03;
   localparam logic [4:0] INFO_ABORT = 5'h04;
@@ -24,6 +25,37 @@ module tb_chain_monitor #(
   int unsigned n_xon = 0;
   int unsigned n_bad = 0;
   bit in_packet = 1'b0;
+  real half_ns = HALF_NS;
+
+  // busy time is every moment the wire carries something other than IDLE
+  bit busy_armed = 1'b0;
+  bit busy_on = 1'b0;
+  real busy_from_ns = 0.0;
+  real busy_to_ns = 0.0;
+  real idle_ns = 0.0;
+  real idle_to_end_ns = 0.0;
+
+  function automatic void set_half_ns(real value);
+    half_ns = value;
+  endfunction
+
+  // the window runs from the next START to the last END before busy_stop
+  function automatic void busy_arm();
+    busy_armed = 1'b1;
+    busy_on = 1'b0;
+    idle_ns = 0.0;
+    idle_to_end_ns = 0.0;
+  endfunction
+
+  function automatic real busy_fraction();
+    real span = busy_to_ns - busy_from_ns;
+    if (!busy_on || span <= 0.0) return 0.0;
+    return 1.0 - idle_to_end_ns / span;
+  endfunction
+
+  function automatic void busy_stop();
+    busy_armed = 1'b0;
+  endfunction
 
   function automatic void arm();
     first_start_ns = -1.0;
@@ -37,14 +69,23 @@ module tb_chain_monitor #(
       n_bad++;
       return;
     end
+    if (busy_on && busy_armed && code[4:0] == INFO_IDLE) idle_ns += end_ns - start_ns;
     case (code[4:0])
       INFO_START: begin
+        if (busy_armed && !busy_on) begin
+          busy_on = 1'b1;
+          busy_from_ns = start_ns;
+        end
         n_start++;
         in_packet = 1'b1;
         if (first_start_ns < 0.0) first_start_ns = start_ns;
         last_start_ns = start_ns;
       end
       INFO_END: begin
+        if (busy_on && busy_armed) begin
+          busy_to_ns = end_ns;
+          idle_to_end_ns = idle_ns;
+        end
         n_end++;
         in_packet   = 1'b0;
         last_end_ns = end_ns;
@@ -68,12 +109,12 @@ module tb_chain_monitor #(
     automatic real fall_ns = $realtime;
     automatic real high_ns = fall_ns - rise_ns;
     automatic logic [5:0] code = '0;
-    if (high_ns > 2.5 * HALF_NS && high_ns < 4.5 * HALF_NS) begin
+    if (high_ns > 2.5 * half_ns && high_ns < 4.5 * half_ns) begin
       for (int i = 0; i < 6; i++) begin
-        #(fall_ns + (1.5 + 2.0 * i) * HALF_NS - $realtime);
+        #(fall_ns + (1.5 + 2.0 * i) * half_ns - $realtime);
         code[i] = !i_wire;
       end
-      record(code, fall_ns - 3.0 * HALF_NS, fall_ns + 13.0 * HALF_NS);
+      record(code, fall_ns - 3.0 * half_ns, fall_ns + 13.0 * half_ns);
     end
   end
 

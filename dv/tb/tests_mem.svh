@@ -1,5 +1,1124 @@
 // memory side tests of the chain testbench
 
-task automatic run_mem_test(string name, output bit found);
-  found = 1'b0;
-endtask
+  localparam longint unsigned HUB1_BOOT_LIMIT = 174_032;
+
+  // The memory tasks run in serving processes, one per hub, and the model steps in one more,
+  // so that the open simulator compiles each body once instead of into every caller.
+  localparam int unsigned OP_WAKE = 0;
+  localparam int unsigned OP_GOOD = 1;
+  localparam int unsigned OP_WAIT_READY = 2;
+  localparam int unsigned OP_WAIT_PHASE = 3;
+  localparam int unsigned OP_CYCLES = 4;
+  localparam int unsigned OP_BOOT = 5;
+  localparam int unsigned OP_CHECK = 6;
+  localparam int unsigned OP_STOP = 7;
+  localparam int unsigned OP_SLEEP = 8;
+
+  localparam int unsigned STEP_PREDICT = 0;
+  localparam int unsigned STEP_STARTED = 1;
+  localparam int unsigned STEP_COMPLETED = 2;
+  localparam int unsigned STEP_STOPPED = 3;
+  localparam int unsigned STEP_EXPIRED = 4;
+  localparam int unsigned STEP_OFF = 5;
+  localparam int unsigned STEP_LATCHES = 6;
+
+  bit [NUM_HUBS-1:0] mem_req = '0;
+  int unsigned mem_req_op[NUM_HUBS];
+  longint unsigned mem_req_value[NUM_HUBS];
+  int unsigned mem_req_phase[NUM_HUBS];
+  bit mem_req_flag[NUM_HUBS];
+  string mem_req_what[NUM_HUBS];
+  bit mem_req_ok[NUM_HUBS];
+
+  task automatic mem_request(int unsigned h, int unsigned op, longint unsigned value = 0,
+                             int unsigned phase = 0, bit flag = 1'b0, string what = "");
+    wait (!mem_req[h]);
+    mem_req_op[h] = op;
+    mem_req_value[h] = value;
+    mem_req_phase[h] = phase;
+    mem_req_flag[h] = flag;
+    mem_req_what[h] = what;
+    mem_req[h] = 1'b1;
+    wait (!mem_req[h]);
+  endtask
+
+  initial forever begin
+    wait (mem_req[0]);
+    mem_serve(0);
+    mem_req[0] = 1'b0;
+  end
+
+  initial forever begin
+    wait (mem_req[1]);
+    mem_serve(1);
+    mem_req[1] = 1'b0;
+  end
+
+  initial forever begin
+    wait (mem_req[2]);
+    mem_serve(2);
+    mem_req[2] = 1'b0;
+  end
+
+  bit step_req = 1'b0;
+  int unsigned step_op;
+  int unsigned step_hub;
+  int unsigned step_value;
+  string step_what;
+
+  task automatic model_step(int unsigned op, int unsigned h, int unsigned value = 0,
+                            string what = "");
+    wait (!step_req);
+    step_op = op;
+    step_hub = h;
+    step_value = value;
+    step_what = what;
+    step_req = 1'b1;
+    wait (!step_req);
+  endtask
+
+  initial forever begin
+    wait (step_req);
+    case (step_op)
+      STEP_PREDICT: predict_run(step_hub, step_value[0]);
+      STEP_STARTED: mem_run_started(step_hub);
+      STEP_COMPLETED: mem_run_completed(step_hub);
+      STEP_STOPPED: mem_run_stopped(step_hub, step_value);
+      STEP_EXPIRED: mem_run_expired(step_hub);
+      STEP_OFF: mem_domain_off(step_hub);
+      default: check_latches(step_hub, step_what);
+    endcase
+    step_req = 1'b0;
+  end
+
+  // the run a wake request makes: bist, or a reload in boot mode 1
+  task automatic predict_boot_step(int unsigned h);
+    model_step(STEP_PREDICT, h, reg_boot_ctrl[h][BOOT_MODE_BIT]);
+  endtask
+
+  // power controllers by hub number, for the serving processes only
+
+  task automatic serve_wake(int unsigned h, bit value);
+    case (h)
+      0: power0.set_wake(value);
+      1: power1.set_wake(value);
+      default: power2.set_wake(value);
+    endcase
+  endtask
+
+  task automatic serve_good(int unsigned h, bit value);
+    case (h)
+      0: power0.set_power(value);
+      1: power1.set_power(value);
+      default: power2.set_power(value);
+    endcase
+    model_set_pwr_good(h, value);
+  endtask
+
+  task automatic serve_wait_ready(int unsigned h, longint unsigned timeout_cycles, output bit ok);
+    case (h)
+      0: power0.wait_ready(timeout_cycles, ok);
+      1: power1.wait_ready(timeout_cycles, ok);
+      default: power2.wait_ready(timeout_cycles, ok);
+    endcase
+  endtask
+
+  task automatic serve_wait_phase(int unsigned h, int unsigned phase,
+                                  longint unsigned timeout_cycles, output bit ok);
+    case (h)
+      0: power0.wait_phase(phase, timeout_cycles, ok);
+      1: power1.wait_phase(phase, timeout_cycles, ok);
+      default: power2.wait_phase(phase, timeout_cycles, ok);
+    endcase
+  endtask
+
+  task automatic serve_cycles(int unsigned h, int unsigned n);
+    case (h)
+      0: power0.wait_cycles(n);
+      1: power1.wait_cycles(n);
+      default: power2.wait_cycles(n);
+    endcase
+  endtask
+
+  task automatic mem_serve(int unsigned h);
+    bit ok = 1'b1;
+    case (mem_req_op[h])
+      OP_WAKE: serve_wake(h, mem_req_flag[h]);
+      OP_GOOD: serve_good(h, mem_req_flag[h]);
+      OP_WAIT_READY: serve_wait_ready(h, mem_req_value[h], ok);
+      OP_WAIT_PHASE: serve_wait_phase(h, mem_req_phase[h], mem_req_value[h], ok);
+      OP_CYCLES: serve_cycles(h, mem_req_value[h]);
+      OP_BOOT: serve_boot(h, mem_req_what[h]);
+      OP_CHECK: serve_completed(h, mem_req_what[h]);
+      OP_STOP: serve_stop(h, mem_req_phase[h], mem_req_value[h], mem_req_flag[h], mem_req_what[h]);
+      default: serve_sleep(h);
+    endcase
+    mem_req_ok[h] = ok;
+  endtask
+
+  // what the tests call
+
+  task automatic power_wake(int unsigned h, bit value);
+    mem_request(h, OP_WAKE, 0, 0, value);
+  endtask
+
+  task automatic power_good(int unsigned h, bit value);
+    mem_request(h, OP_GOOD, 0, 0, value);
+  endtask
+
+  task automatic power_wait_ready(int unsigned h, longint unsigned timeout_cycles, output bit ok);
+    mem_request(h, OP_WAIT_READY, timeout_cycles);
+    ok = mem_req_ok[h];
+  endtask
+
+  task automatic power_wait_phase(int unsigned h, int unsigned phase,
+                                  longint unsigned timeout_cycles, output bit ok);
+    mem_request(h, OP_WAIT_PHASE, timeout_cycles, phase);
+    ok = mem_req_ok[h];
+  endtask
+
+  task automatic power_cycles(int unsigned h, int unsigned n);
+    mem_request(h, OP_CYCLES, n);
+  endtask
+
+  task automatic mem_boot(int unsigned h, string what);
+    mem_request(h, OP_BOOT, 0, 0, 1'b0, what);
+  endtask
+
+  task automatic check_completed(int unsigned h, string what);
+    mem_request(h, OP_CHECK, 0, 0, 1'b0, what);
+  endtask
+
+  task automatic mem_stop_in_phase(int unsigned h, int unsigned phase, int unsigned delay,
+                                   bit by_power, string what);
+    mem_request(h, OP_STOP, delay, phase, by_power, what);
+  endtask
+
+  task automatic mem_sleep(int unsigned h);
+    mem_request(h, OP_SLEEP);
+  endtask
+
+  function automatic void power_rerun_start(int unsigned h);
+    case (h)
+      0: power0.rerun_start();
+      1: power1.rerun_start();
+      default: power2.rerun_start();
+    endcase
+  endfunction
+
+  function automatic longint unsigned power_boot_cycles(int unsigned h);
+    case (h)
+      0: return power0.boot_cycles;
+      1: return power1.boot_cycles;
+      default: return power2.boot_cycles;
+    endcase
+  endfunction
+
+  function automatic longint unsigned power_wake_cycle(int unsigned h);
+    case (h)
+      0: return power0.wake_cycle;
+      1: return power1.wake_cycle;
+      default: return power2.wake_cycle;
+    endcase
+  endfunction
+
+  function automatic longint unsigned power_last_select(int unsigned h);
+    case (h)
+      0: return power0.last_select_cycle;
+      1: return power1.last_select_cycle;
+      default: return power2.last_select_cycle;
+    endcase
+  endfunction
+
+  function automatic int unsigned power_updates(int unsigned h);
+    case (h)
+      0: return power0.updates;
+      1: return power1.updates;
+      default: return power2.updates;
+    endcase
+  endfunction
+
+  function automatic longint unsigned power_selects(int unsigned h);
+    case (h)
+      0: return power0.select_cycles;
+      1: return power1.select_cycles;
+      default: return power2.select_cycles;
+    endcase
+  endfunction
+
+  function automatic int unsigned power_phase(int unsigned h);
+    case (h)
+      0: return power0.phase;
+      1: return power1.phase;
+      default: return power2.phase;
+    endcase
+  endfunction
+
+  // set up and checks
+
+  function automatic void mem_setup();
+    for (int h = 0; h < NUM_HUBS; h++) mem_clear_faults(h);
+  endfunction
+
+  function automatic string state_name(logic [2:0] state);
+    case (state)
+      ST_NOT_RUN: return "NOT_RUN";
+      ST_PASS: return "PASS";
+      ST_ALLOCATED: return "ALLOCATED";
+      ST_REPAIRED: return "REPAIRED";
+      ST_UNREPAIRABLE: return "UNREPAIRABLE";
+      default: return $sformatf("%b", state);
+    endcase
+  endfunction
+
+  // the test's own intent against the model, so a fault list that misses its case is caught
+  function automatic void expect_plan(int unsigned h, int unsigned m, logic [2:0] state,
+                                      int row = -1);
+    if (exp_state[h][m] !== state || (row >= 0 && exp_row[h][m] !== 16'(row))) begin
+      fail($sformatf("hub %0d mem %0d: model predicts %s row %0h, the test planned %s row %0d", h,
+                     m, state_name(exp_state[h][m]), exp_row[h][m], state_name(state), row));
+    end
+  endfunction
+
+  function automatic void check_mem_errors(int unsigned h);
+    if (mem_error_count[h] != 0) begin
+      fail($sformatf("hub %0d: %0d memory side errors, first: %s", h, mem_error_count[h],
+                     mem_first_error[h]));
+      mem_error_count[h] = 0;
+    end
+  endfunction
+
+  task automatic check_mem_registers(int unsigned h, string what);
+    for (int m = 0; m < mem_count(h); m++) begin
+      apb_check_read(h, REG_LIVE0 + m, $sformatf("LIVE[%0d] %s", m, what));
+      apb_check_read(h, REG_RECORD0 + m, $sformatf("RECORD[%0d] %s", m, what));
+    end
+    apb_check_read(h, REG_IRQ_STATUS, {"IRQ_STATUS ", what});
+    apb_check_read(h, REG_SEQ_STATUS, {"SEQ_STATUS ", what});
+  endtask
+
+  function automatic void check_latches(int unsigned h, string what);
+    for (int m = 0; m < mem_count(h); m++) begin
+      logic expect_en = exp_latch_en[h][m];
+      if (expect_en !== 1'bx && latch_en[h][m] !== expect_en) begin
+        fail($sformatf("hub %0d mem %0d %s: repair latch enable %b, expected %b", h, m, what,
+                       latch_en[h][m], expect_en));
+      end else if (expect_en === 1'b1 && exp_latch_row[h][m] !== 16'hxxxx &&
+                   latch_row[h][m] !== exp_latch_row[h][m]) begin
+        fail($sformatf("hub %0d mem %0d %s: repair latch row %0d, expected %0d", h, m, what,
+                       latch_row[h][m], exp_latch_row[h][m]));
+      end
+    end
+  endfunction
+
+  // the run that the model predicted has raised memory ready
+  task automatic serve_completed(int unsigned h, string what);
+    longint unsigned cycles = power_boot_cycles(h);
+    model_step(STEP_COMPLETED, h);
+    check_mem_registers(h, what);
+    model_step(STEP_LATCHES, h, 0, what);
+    if (power_updates(h) != exp_updates[h]) begin
+      fail($sformatf("hub %0d %s: %0d repair update pulses, expected %0d", h, what,
+                     power_updates(h), exp_updates[h]));
+    end
+    if (!exp_bist[h] && power_selects(h) != 0) begin
+      fail($sformatf("hub %0d %s: test bus selected in %0d cycles of a run without march", h,
+                     what, power_selects(h)));
+    end
+    if (exp_bist[h]) begin
+      $display("boot: hub %0d %s: %0d cycles from wake to memory ready (hub 1 rule applied: %0d)",
+               h, what, cycles, boot_bound(h));
+    end else if (exp_reload_ok[h]) begin
+      $display("boot: hub %0d %s: reload in %0d cycles, chain of %0d bits", h, what, cycles,
+               chain_length(h));
+    end else begin
+      $display("boot: hub %0d %s: run ended without a march after %0d cycles", h, what, cycles);
+    end
+    if (h == 1 && exp_bist[h] && cycles > HUB1_BOOT_LIMIT) begin
+      fail($sformatf("hub 1 %s: %0d cycles from wake to memory ready, limit %0d", what, cycles,
+                     HUB1_BOOT_LIMIT));
+    end
+    check_mem_errors(h);
+  endtask
+
+  // one boot from a rising wake request, predicted and checked
+  task automatic serve_boot(int unsigned h, string what);
+    bit ok;
+    predict_boot_step(h);
+    model_step(STEP_STARTED, h);
+    serve_wake(h, 1'b1);
+    serve_wait_ready(h, 3 * boot_bound(h) + 20_000, ok);
+    if (!ok) begin
+      fail($sformatf("hub %0d %s: no memory ready", h, what));
+      check_mem_errors(h);
+      return;
+    end
+    serve_completed(h, what);
+  endtask
+
+  // wake request dropped with memory ready
+  task automatic serve_sleep(int unsigned h);
+    serve_wake(h, 1'b0);
+    serve_cycles(h, 2 * ABORT_CYCLES);
+    model_step(STEP_OFF, h);
+    apb_check_read(h, REG_SEQ_STATUS, "SEQ_STATUS after the wake request fell");
+    check_mem_errors(h);
+  endtask
+
+  task automatic clear_irq(int unsigned h);
+    apb_check_write(h, REG_IRQ_STATUS, 32'h0000_000f, "IRQ_STATUS clear");
+  endtask
+
+  task automatic boot_ctrl_write(int unsigned h, logic [31:0] value, string what);
+    apb_check_write(h, REG_BOOT_CTRL, value, {"BOOT_CTRL ", what});
+  endtask
+
+  function automatic logic [31:0] record_word(logic [2:0] state, int unsigned row);
+    return {16'(row), 13'd0, state};
+  endfunction
+
+  // power-off in a phase of a bist run: quiet within 64 cycles, unfinished instances NOT_RUN
+  task automatic serve_stop(int unsigned h, int unsigned phase, int unsigned delay, bit by_power,
+                            string what);
+    bit ok;
+    int unsigned updates_before;
+    predict_boot_step(h);
+    model_step(STEP_STARTED, h);
+    serve_wake(h, 1'b1);
+    serve_wait_phase(h, phase, 3 * boot_bound(h), ok);
+    if (!ok) begin
+      fail($sformatf("hub %0d %s: phase %0d never reached (at %0d)", h, what, phase,
+                     power_phase(h)));
+      return;
+    end
+    serve_cycles(h, delay);
+    if (power_phase(h) != phase) fail($sformatf("hub %0d %s: phase left before the stop", h, what));
+    updates_before = power_updates(h);
+    if (by_power) serve_good(h, 1'b0);
+    else serve_wake(h, 1'b0);
+    serve_cycles(h, 4 * ABORT_CYCLES);
+    model_step(STEP_STOPPED, h, phase);
+    check_mem_registers(h, {what, " after the stop"});
+    if (power_updates(h) != updates_before) begin
+      fail($sformatf("hub %0d %s: %0d update pulses after the stop", h, what,
+                     power_updates(h) - updates_before));
+    end
+    for (int m = 0; m < mem_count(h); m++) begin
+      if (phase < PHASE_RERUN) exp_latch_en[h][m] = 1'b0;
+    end
+    model_step(STEP_LATCHES, h, 0, {what, " after the stop"});
+    if (by_power) begin
+      serve_wake(h, 1'b0);
+      serve_good(h, 1'b1);
+    end
+    serve_cycles(h, 16);
+    check_mem_errors(h);
+  endtask
+
+  // fault sets
+
+  // hub 1: one repairable fault of each kind, two rows, the spare row and a clean instance
+  function automatic void faults_hub1_mixed();
+    mem_add_stuck(1, 0, 17, 1, 3, 1'b0);
+    mem_add_stuck(1, 1, 300, 0, 31, 1'b1);
+    mem_add_transition(1, 1, 300, 2, 5, 1'b1);
+    mem_add_transition(1, 2, 511, 3, 0, 1'b0);
+    mem_add_coupling(1, 3, 1'b1, 42, 2, 2, 1'b1, 42, 2, 9, 1'b0);
+    mem_add_coupling(1, 4, 1'b0, 100, 0, 0, 1'b0, 101, 0, 0, 1'b1);
+    mem_add_stuck(1, 5, 5, 0, 0, 1'b0);
+    mem_add_stuck(1, 5, 400, 3, 7, 1'b1);
+    mem_add_stuck(1, 6, 7, 2, 4, 1'b1);
+    mem_add_stuck(1, 6, mem_rows(1, 6), 2, 11, 1'b0);
+  endfunction
+
+  function automatic void plan_hub1_mixed();
+    expect_plan(1, 0, ST_REPAIRED, 17);
+    expect_plan(1, 1, ST_REPAIRED, 300);
+    expect_plan(1, 2, ST_REPAIRED, 511);
+    expect_plan(1, 3, ST_REPAIRED, 42);
+    expect_plan(1, 4, ST_REPAIRED, 101);
+    expect_plan(1, 5, ST_UNREPAIRABLE);
+    expect_plan(1, 6, ST_UNREPAIRABLE);
+    expect_plan(1, 7, ST_PASS);
+  endfunction
+
+  // hub 0: several faults in one row of instance 0, two rows in instance 1
+  function automatic void faults_hub0_rows();
+    mem_add_stuck(0, 0, 64, 0, 0, 1'b1);
+    mem_add_stuck(0, 0, 64, 3, 31, 1'b0);
+    mem_add_transition(0, 0, 64, 1, 12, 1'b0);
+    mem_add_coupling(0, 0, 1'b1, 64, 2, 4, 1'b0, 64, 2, 5, 1'b0);
+    mem_add_coupling(0, 0, 1'b0, 64, 1, 20, 1'b1, 64, 3, 20, 1'b0);
+    mem_add_stuck(0, 1, 2, 0, 1, 1'b1);
+    mem_add_coupling(0, 1, 1'b1, 40, 0, 3, 1'b1, 41, 0, 3, 1'b0);
+  endfunction
+
+  // hub 2: spare row faults with and without a repair, a coupling inside the spare row
+  function automatic void faults_hub2_spare();
+    mem_add_stuck(2, 0, 10, 1, 1, 1'b1);
+    mem_add_stuck(2, 0, mem_rows(2, 0), 1, 30, 1'b1);
+    mem_add_stuck(2, 1, mem_rows(2, 1), 0, 0, 1'b0);
+    mem_add_transition(2, 2, 200, 0, 16, 1'b1);
+    mem_add_coupling(2, 2, 1'b1, mem_rows(2, 2), 0, 1, 1'b1, mem_rows(2, 2), 3, 1, 1'b0);
+    mem_add_coupling(2, 3, 1'b0, 20, 3, 8, 1'b1, 19, 3, 8, 1'b0);
+  endfunction
+
+  function automatic void plan_hub2_spare();
+    expect_plan(2, 0, ST_UNREPAIRABLE);
+    expect_plan(2, 1, ST_PASS);
+    expect_plan(2, 2, ST_UNREPAIRABLE);
+    expect_plan(2, 3, ST_REPAIRED, 19);
+  endfunction
+
+  // tests
+
+  // three hubs of different sizes boot together, hub 1 with mixed faults
+  task automatic test_mem_boot_three();
+    mem_setup();
+    faults_hub0_rows();
+    faults_hub1_mixed();
+    faults_hub2_spare();
+    fork
+      mem_boot(0, "three hubs");
+      mem_boot(1, "three hubs, mixed faults");
+      mem_boot(2, "three hubs");
+    join
+    expect_plan(0, 0, ST_REPAIRED, 64);
+    expect_plan(0, 1, ST_UNREPAIRABLE);
+    plan_hub1_mixed();
+    plan_hub2_spare();
+  endtask
+
+  task automatic test_mem_boot_clean();
+    mem_setup();
+    mem_boot(1, "no fault");
+    for (int m = 0; m < HUB1_MEMS; m++) expect_plan(1, m, ST_PASS);
+  endtask
+
+  // repairs in every instance but `spared`, one fault kind after another
+  task automatic boot_hub1_repairs(int unsigned spared, string what);
+    mem_setup();
+    for (int m = 0; m < HUB1_MEMS; m++) begin
+      int unsigned row = 37 * m + 3;
+      if (m == spared) continue;
+      case (m % 4)
+        0: mem_add_stuck(1, m, row, m % 4, m, 1'b0);
+        1: mem_add_stuck(1, m, row, m % 4, 31 - m, 1'b1);
+        2: mem_add_transition(1, m, row, 1, m, m % 8 == 2);
+        default: mem_add_coupling(1, m, 1'b1, row - 1, 0, 6, 1'b1, row, 0, 6, 1'b0);
+      endcase
+    end
+    mem_boot(1, what);
+    for (int m = 0; m < HUB1_MEMS; m++) begin
+      if (m == spared) expect_plan(1, m, ST_PASS);
+      else expect_plan(1, m, ST_REPAIRED, 37 * m + 3);
+    end
+  endtask
+
+  task automatic test_mem_boot_all8();
+    boot_hub1_repairs(HUB1_MEMS, "eight repairs");
+  endtask
+
+  task automatic test_mem_boot_seven();
+    boot_hub1_repairs(5, "seven repairs");
+  endtask
+
+  task automatic test_mem_row_faults();
+    mem_setup();
+    faults_hub0_rows();
+    mem_boot(0, "several faults in one row, two rows");
+    expect_plan(0, 0, ST_REPAIRED, 64);
+    expect_plan(0, 1, ST_UNREPAIRABLE);
+  endtask
+
+  task automatic test_mem_two_rows();
+    mem_setup();
+    mem_add_stuck(2, 0, 0, 0, 0, 1'b1);
+    mem_add_stuck(2, 0, 255, 3, 31, 1'b1);
+    mem_add_coupling(2, 1, 1'b0, 50, 2, 2, 1'b1, 51, 2, 2, 1'b1);
+    mem_add_transition(2, 1, 90, 0, 0, 1'b1);
+    mem_add_coupling(2, 2, 1'b1, 128, 0, 0, 1'b0, 127, 3, 31, 1'b0);
+    mem_boot(2, "faults in two rows");
+    expect_plan(2, 0, ST_UNREPAIRABLE);
+    expect_plan(2, 1, ST_UNREPAIRABLE);
+    expect_plan(2, 2, ST_REPAIRED, 127);
+    expect_plan(2, 3, ST_PASS);
+  endtask
+
+  task automatic test_mem_spare_fault();
+    mem_setup();
+    faults_hub2_spare();
+    mem_boot(2, "spare row faults");
+    plan_hub2_spare();
+  endtask
+
+  // both backgrounds; a coupling inside a word that only the checkerboard finds
+  task automatic test_mem_checker();
+    mem_setup();
+    boot_ctrl_write(0, 32'h0000_1430, "both backgrounds");
+    mem_add_coupling(0, 0, 1'b0, 9, 1, 0, 1'b1, 9, 1, 1, 1'b1);
+    mem_add_coupling(0, 1, 1'b0, 33, 2, 6, 1'b1, 33, 2, 7, 1'b1);
+    mem_add_stuck(0, 1, 60, 0, 2, 1'b1);
+    mem_boot(0, "both backgrounds");
+    expect_plan(0, 0, ST_REPAIRED, 9);
+    expect_plan(0, 1, ST_UNREPAIRABLE);
+    mem_sleep(0);
+    clear_irq(0);
+    boot_ctrl_write(0, 32'h0000_1410, "solid background");
+    mem_boot(0, "solid background");
+    expect_plan(0, 0, ST_PASS);
+    expect_plan(0, 1, ST_REPAIRED, 60);
+  endtask
+
+  task automatic test_mem_off_first();
+    mem_setup();
+    faults_hub2_spare();
+    mem_stop_in_phase(2, PHASE_FIRST, 3000, 1'b0, "wake request off in the first pass");
+    mem_boot(2, "boot after the first pass was stopped");
+    plan_hub2_spare();
+  endtask
+
+  task automatic test_mem_off_chain();
+    mem_setup();
+    faults_hub0_rows();
+    mem_stop_in_phase(0, PHASE_REPAIR, 6, 1'b1, "power good off in the repair chain");
+    mem_boot(0, "boot after the chain was stopped");
+    mem_sleep(0);
+    mem_stop_in_phase(0, PHASE_REPAIR, 20, 1'b0, "wake request off in the repair chain");
+    mem_boot(0, "boot after the chain was stopped again");
+  endtask
+
+  task automatic test_mem_off_rerun();
+    mem_setup();
+    faults_hub2_spare();
+    mem_stop_in_phase(2, PHASE_RERUN, 2000, 1'b0, "wake request off in the re-run");
+    mem_boot(2, "boot after the re-run was stopped");
+    plan_hub2_spare();
+    mem_sleep(2);
+    mem_stop_in_phase(2, PHASE_RERUN, 100, 1'b1, "power good off in the re-run");
+  endtask
+
+  // expiry in the first pass: the same stop, unfinished instances UNREPAIRABLE with a timeout
+  task automatic test_mem_watchdog();
+    localparam int unsigned EXPONENT = 12;
+    bit ok;
+    longint unsigned wake_at;
+    mem_setup();
+    mem_add_stuck(2, 0, 100, 0, 3, 1'b1);
+    mem_add_transition(2, 3, 5, 2, 9, 1'b0);
+    boot_ctrl_write(2, 32'h0000_0010 | (EXPONENT << BOOT_WDOG_LSB), "short watchdog");
+    predict_boot_step(2);
+    model_step(STEP_STARTED, 2);
+    power_wake(2, 1'b1);
+    wake_at = power_wake_cycle(2);
+    power_wait_ready(2, (1 << EXPONENT) + 2000, ok);
+    if (!ok) begin
+      fail("hub 2: no memory ready after the watchdog expiry");
+      return;
+    end
+    $display("watchdog: hub 2 memory ready %0d cycles after wake, exponent %0d",
+             power_boot_cycles(2), EXPONENT);
+    if (power_boot_cycles(2) < (1 << EXPONENT))
+      fail($sformatf("hub 2: memory ready after %0d cycles, before the watchdog of %0d",
+                     power_boot_cycles(2), 1 << EXPONENT));
+    if (power_last_select(2) > wake_at + (1 << EXPONENT) + ABORT_CYCLES + 16)
+      fail($sformatf("hub 2: test bus selected %0d cycles after wake, past the expiry stop",
+                     power_last_select(2) - wake_at));
+    if (power_updates(2) != 1)
+      fail($sformatf("hub 2: %0d update pulses in a run stopped in the first pass",
+                     power_updates(2)));
+    model_step(STEP_EXPIRED, 2);
+    check_mem_registers(2, "after the watchdog expiry");
+    check_mem_errors(2);
+    mem_sleep(2);
+    clear_irq(2);
+    boot_ctrl_write(2, 32'h0000_1410, "reset watchdog");
+    mem_boot(2, "boot after the watchdog expiry");
+    expect_plan(2, 0, ST_REPAIRED, 100);
+    expect_plan(2, 3, ST_REPAIRED, 5);
+  endtask
+
+  // a record written by firmware, then the record of a run
+  task automatic test_mem_reload();
+    mem_setup();
+    mem_add_stuck(0, 0, 33, 2, 17, 1'b0);
+    apb_check_write(0, REG_RECORD0, record_word(ST_REPAIRED, 33), "RECORD[0]");
+    apb_check_write(0, REG_RECORD0 + 1, record_word(ST_UNREPAIRABLE, 12), "RECORD[1]");
+    boot_ctrl_write(0, 32'h0000_1411, "reload");
+    mem_boot(0, "reload of a firmware record");
+    check_irq(0);
+    mem_sleep(0);
+    clear_irq(0);
+    mem_add_stuck(0, 1, 63, 3, 0, 1'b1);
+    boot_ctrl_write(0, 32'h0000_1410, "bist");
+    mem_boot(0, "bist before a reload");
+    expect_plan(0, 0, ST_REPAIRED, 33);
+    expect_plan(0, 1, ST_REPAIRED, 63);
+    mem_sleep(0);
+    clear_irq(0);
+    boot_ctrl_write(0, 32'h0000_1411, "reload");
+    mem_boot(0, "reload of the run's record");
+  endtask
+
+  // invalid entries fall back to bist with no update pulse of the reload
+  task automatic test_mem_reload_invalid();
+    logic [31:0] records[3][2] = '{
+        '{record_word(ST_REPAIRED, 33), record_word(ST_REPAIRED, 100)},
+        '{record_word(ST_ALLOCATED, 5), record_word(ST_PASS, 0)},
+        '{record_word(ST_PASS, 0), record_word(3'd6, 0)}
+    };
+    mem_setup();
+    mem_add_stuck(0, 1, 7, 0, 0, 1'b0);
+    for (int k = 0; k < 3; k++) begin
+      apb_check_write(0, REG_RECORD0, records[k][0], "RECORD[0] invalid set");
+      apb_check_write(0, REG_RECORD0 + 1, records[k][1], "RECORD[1] invalid set");
+      boot_ctrl_write(0, 32'h0000_1411, "reload");
+      mem_boot(0, $sformatf("reload of invalid record %0d", k));
+      if (!exp_fallback[0]) fail($sformatf("model: record %0d is valid", k));
+      expect_plan(0, 1, ST_REPAIRED, 7);
+      mem_sleep(0);
+      clear_irq(0);
+    end
+  endtask
+
+  // the chain check of a reload fails once: nothing copied, bist follows
+  task automatic test_mem_reload_chain();
+    mem_setup();
+    faults_hub2_spare();
+    mem_boot(2, "bist before a reload");
+    mem_sleep(2);
+    clear_irq(2);
+    boot_ctrl_write(2, 32'h0000_1411, "reload");
+    mem_arm_chain_flip(2);
+    mem_boot(2, "reload with a chain check failure");
+    if (!exp_fallback[2] || !exp_chain_fail[2]) fail("model: reload chain check not failed");
+    plan_hub2_spare();
+    check_irq(2);
+  endtask
+
+  // a stuck chain return fails the clearing load, so every instance is UNREPAIRABLE
+  task automatic test_mem_chain_broken();
+    mem_setup();
+    faults_hub0_rows();
+    chain_stuck[0] = CHAIN_STUCK1;
+    mem_boot(0, "chain return stuck at 1");
+    expect_plan(0, 0, ST_UNREPAIRABLE);
+    expect_plan(0, 1, ST_UNREPAIRABLE);
+    mem_sleep(0);
+    clear_irq(0);
+    chain_stuck[0] = CHAIN_CLEAN;
+    mem_boot(0, "chain mended");
+    expect_plan(0, 0, ST_REPAIRED, 64);
+  endtask
+
+  // the start bit runs bist while memory is ready, and only then
+  task automatic test_mem_start_bit();
+    bit ok;
+    longint unsigned selects;
+    mem_setup();
+    faults_hub2_spare();
+    boot_ctrl_write(2, 32'h0000_1412, "start bit while the domain is off");
+    power_cycles(2, 2000);
+    if (power_selects(2) != 0 || mem_ready[2] !== 1'b0)
+      fail("hub 2: the start bit began a run while the domain was off");
+    mem_boot(2, "first boot");
+    clear_irq(2);
+    mem_add_stuck(2, 3, 60, 1, 1, 1'b0);
+    power_rerun_start(2);
+    model_step(STEP_PREDICT, 2, 0);
+    boot_ctrl_write(2, 32'h0000_1413, "start bit with reload mode");
+    model_step(STEP_STARTED, 2);
+    power_cycles(2, 200);
+    if (mem_ready[2] !== 1'b0) fail("hub 2: memory ready still high 200 cycles after the start bit");
+    if (wake_ack[2] !== 1'b1) fail("hub 2: wake acknowledge low during a firmware run");
+    apb_check_write(2, REG_BOOT_CTRL, 32'h0000_1412, "BOOT_CTRL start bit during a run");
+    power_wait_ready(2, 3 * boot_bound(2), ok);
+    if (!ok) begin
+      fail("hub 2: no memory ready after the start bit");
+      return;
+    end
+    check_completed(2, "firmware run");
+    expect_plan(2, 3, ST_UNREPAIRABLE);
+    selects = power_selects(2);
+    power_cycles(2, 1000);
+    if (power_selects(2) != selects) fail("hub 2: a second run followed the start bit");
+  endtask
+
+  // writes refused while the sequencer runs, accepted while it is idle
+  task automatic test_mem_record_write();
+    bit ok;
+    mem_setup();
+    faults_hub2_spare();
+    predict_boot_step(2);
+    model_step(STEP_STARTED, 2);
+    power_wake(2, 1'b1);
+    power_wait_phase(2, PHASE_FIRST, 10_000, ok);
+    power_cycles(2, 500);
+    expect_write(2, REG_RECORD0, record_word(ST_REPAIRED, 9), "RECORD during a run ");
+    expect_write(2, REG_MARCH_LEN, 32'h2, "MARCH_LEN during a run ");
+    apb_check_write(2, REG_RECORD0 + 3, record_word(ST_PASS, 0), "RECORD[3] during a run");
+    apb_check_write(2, REG_BOOT_CTRL, 32'h0000_1411, "BOOT_CTRL during a run");
+    apb_check_write(2, REG_MARCH_ELEM0, 32'h0, "MARCH_ELEM0 during a run");
+    apb_check_write(2, REG_IRQ_ENABLE, 32'h0000_000f, "IRQ_ENABLE during a run");
+    expect_read(2, REG_SEQ_STATUS, "SEQ_STATUS during a run ");
+    expect_read(2, REG_RECORD0, "RECORD during a run ");
+    power_wait_ready(2, 3 * boot_bound(2), ok);
+    if (!ok) begin
+      fail("hub 2: no memory ready");
+      return;
+    end
+    check_completed(2, "run with refused writes");
+    plan_hub2_spare();
+    check_irq(2);
+    expect_write(2, REG_RECORD0 + 1, record_word(ST_REPAIRED, 44), "RECORD while idle ");
+    apb_check_write(2, REG_RECORD0 + 2, 32'hffff_fffb, "RECORD[2] while idle");
+    apb_check_read(2, REG_RECORD0 + 2, "RECORD[2] written while idle");
+    expect_read(2, REG_RECORD0 + 1, "RECORD written while idle ");
+    mem_sleep(2);
+    apb_check_write(2, REG_RECORD0 + 3, record_word(ST_UNREPAIRABLE, 1), "RECORD[3] while off");
+    apb_check_read(2, REG_RECORD0 + 3, "RECORD[3] written while off");
+  endtask
+
+  // a hub reset in the middle of the first pass, with an apb read in the first cycle after it
+  task automatic test_mem_reset_bist();
+    logic [31:0] data;
+    bit err;
+    bit ok;
+    int unsigned waits;
+    mem_setup();
+    faults_hub0_rows();
+    predict_boot_step(0);
+    model_step(STEP_STARTED, 0);
+    power_wake(0, 1'b1);
+    power_wait_phase(0, PHASE_FIRST, 10_000, ok);
+    power_cycles(0, 1500);
+    reset_hub_begin(0);
+    repeat (20) hub_edge(0);
+    reset_hub_end(0);
+    apb_xfer(0, 1'b0, 12'(REG_LIVE0 << 2), '0, data, err, waits, 1'b1);
+    if (data[4:0] !== 5'd0 || err || waits != 1)
+      fail($sformatf("hub 0: LIVE[0] in the first cycle after reset %08h err %0d waits %0d", data,
+                     err, waits));
+    power_rerun_start(0);
+    predict_boot_step(0);
+    model_step(STEP_STARTED, 0);
+    power_wait_ready(0, 3 * boot_bound(0), ok);
+    if (!ok) fail("hub 0: no memory ready after a reset in mid-run");
+    else check_completed(0, "boot after a reset in mid-run");
+    expect_plan(0, 0, ST_REPAIRED, 64);
+    wait_links_after_reset(0, ok);
+    for (int k = 0; k < NUM_HUBS; k++) expect_ping(k);
+  endtask
+
+  // wake held through a reset: apb in the first cycle, the first packets during the run
+  task automatic test_mem_first_cycle();
+    logic [31:0] data;
+    bit err;
+    bit ok;
+    int unsigned waits;
+    mem_setup();
+    faults_hub2_spare();
+    reset_hub_begin(2);
+    repeat (NEIGHBOUR_RESET_CYCLES) hub_edge(2);
+    power_wake(2, 1'b1);
+    reset_hub_end(2);
+    apb_xfer(2, 1'b0, 12'(REG_RECORD0 << 2), '0, data, err, waits, 1'b1);
+    if (data !== 32'h0 || err || waits != 1)
+      fail($sformatf("hub 2: RECORD[0] in the first cycle after reset %08h err %0d waits %0d",
+                     data, err, waits));
+    power_rerun_start(2);
+    predict_boot_step(2);
+    model_step(STEP_STARTED, 2);
+    wait_links_after_reset(2, ok);
+    if (mem_ready[2] !== 1'b0) fail("hub 2: run over before the links were up");
+    expect_read(2, REG_SEQ_STATUS, "SEQ_STATUS first packet ");
+    expect_write(2, REG_RECORD0, record_word(ST_PASS, 0), "RECORD first packet ");
+    power_wait_ready(2, 3 * boot_bound(2), ok);
+    if (!ok) fail("hub 2: no memory ready after reset with the wake request held");
+    else check_completed(2, "boot with the wake request held through reset");
+    plan_hub2_spare();
+  endtask
+
+  // DR1: repairs from an earlier run or from power-up must not hide the faults
+  task automatic test_mem_repair_again();
+    bit ok;
+    mem_setup();
+    mem_add_stuck(0, 0, 17, 2, 9, 1'b1);
+    mem_add_transition(0, 1, 3, 0, 30, 1'b1);
+    mem_boot(0, "first repair");
+    expect_plan(0, 0, ST_REPAIRED, 17);
+    expect_plan(0, 1, ST_REPAIRED, 3);
+    clear_irq(0);
+
+    // firmware run with the repair still in the latches
+    power_rerun_start(0);
+    model_step(STEP_PREDICT, 0, 0);
+    boot_ctrl_write(0, 32'h0000_1412, "start bit");
+    model_step(STEP_STARTED, 0);
+    power_wait_ready(0, 3 * boot_bound(0), ok);
+    if (!ok) begin
+      fail("hub 0: no memory ready after the start bit");
+      return;
+    end
+    check_completed(0, "second repair by the start bit");
+    expect_plan(0, 0, ST_REPAIRED, 17);
+    expect_plan(0, 1, ST_REPAIRED, 3);
+
+    // a new wake with the spare already mapped onto the faulty rows
+    mem_sleep(0);
+    clear_irq(0);
+    mem_set_latch(0, 0, 1'b1, 17);
+    mem_set_latch(0, 1, 1'b1, 3);
+    mem_boot(0, "third repair with the old repair active");
+    expect_plan(0, 0, ST_REPAIRED, 17);
+    expect_plan(0, 1, ST_REPAIRED, 3);
+
+    // random latch contents as from power-up
+    for (int k = 0; k < 3; k++) begin
+      mem_sleep(0);
+      clear_irq(0);
+      mem_random_latches(0);
+      mem_boot(0, $sformatf("repair from random latches %0d", k));
+      expect_plan(0, 0, ST_REPAIRED, 17);
+      expect_plan(0, 1, ST_REPAIRED, 3);
+    end
+  endtask
+
+  // DR6: a stop in the re-run leaves the record of the last completed run for a reload
+  task automatic test_mem_reload_after_off();
+    mem_setup();
+    mem_add_stuck(2, 0, 10, 0, 0, 1'b0);
+    mem_add_transition(2, 2, 77, 1, 1, 1'b1);
+    mem_boot(2, "bist");
+    expect_plan(2, 0, ST_REPAIRED, 10);
+    expect_plan(2, 2, ST_REPAIRED, 77);
+    mem_sleep(2);
+    clear_irq(2);
+    mem_add_stuck(2, 1, 99, 1, 1, 1'b1);
+    mem_stop_in_phase(2, PHASE_RERUN, 500, 1'b0, "wake request off in the re-run");
+    boot_ctrl_write(2, 32'h0000_1411, "reload");
+    mem_boot(2, "reload after a stopped run");
+    expect_plan(2, 1, ST_PASS);
+    if (power_boot_cycles(2) > 2 * chain_length(2) + 4 * ABORT_CYCLES)
+      fail($sformatf("hub 2: reload took %0d cycles for a chain of %0d bits",
+                     power_boot_cycles(2), chain_length(2)));
+  endtask
+
+  // one process per test, so that each test becomes a C++ function of its own
+
+  string mem_selected = "";
+  bit mem_started = 1'b0;
+  bit mem_finished = 1'b0;
+
+  function automatic bit is_mem_test(string name);
+    case (name)
+      "mem_boot_three",
+      "mem_boot_clean",
+      "mem_boot_seven",
+      "mem_boot_all8",
+      "mem_row_faults",
+      "mem_two_rows",
+      "mem_spare_fault",
+      "mem_checker",
+      "mem_off_first",
+      "mem_off_chain",
+      "mem_off_rerun",
+      "mem_watchdog",
+      "mem_reload",
+      "mem_reload_invalid",
+      "mem_reload_chain",
+      "mem_chain_broken",
+      "mem_start_bit",
+      "mem_record_write",
+      "mem_reset_bist",
+      "mem_first_cycle",
+      "mem_repair_again",
+      "mem_reload_after_off": return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic run_mem_test(string name, output bit found);
+    found = is_mem_test(name);
+    if (!found) return;
+    mem_selected = name;
+    mem_started = 1'b1;
+    wait (mem_finished);
+    for (int h = 0; h < NUM_HUBS; h++) check_mem_errors(h);
+  endtask
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_boot_three") begin
+      test_mem_boot_three();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_boot_clean") begin
+      test_mem_boot_clean();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_boot_seven") begin
+      test_mem_boot_seven();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_boot_all8") begin
+      test_mem_boot_all8();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_row_faults") begin
+      test_mem_row_faults();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_two_rows") begin
+      test_mem_two_rows();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_spare_fault") begin
+      test_mem_spare_fault();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_checker") begin
+      test_mem_checker();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_off_first") begin
+      test_mem_off_first();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_off_chain") begin
+      test_mem_off_chain();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_off_rerun") begin
+      test_mem_off_rerun();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_watchdog") begin
+      test_mem_watchdog();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_reload") begin
+      test_mem_reload();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_reload_invalid") begin
+      test_mem_reload_invalid();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_reload_chain") begin
+      test_mem_reload_chain();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_chain_broken") begin
+      test_mem_chain_broken();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_start_bit") begin
+      test_mem_start_bit();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_record_write") begin
+      test_mem_record_write();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_reset_bist") begin
+      test_mem_reset_bist();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_first_cycle") begin
+      test_mem_first_cycle();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_repair_again") begin
+      test_mem_repair_again();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_reload_after_off") begin
+      test_mem_reload_after_off();
+      mem_finished = 1'b1;
+    end
+  end
