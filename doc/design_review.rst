@@ -4,9 +4,14 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. They worked concrete cases
 through it step by step and reported faults they could show. A second review
-of the plan added cases R1 to R5. The table keeps each failing case, its
-severity, the fix now in the specification, and the test or run that covers
-it. A row whose test is not written yet says so.
+of the plan added cases R1 to R5, and a review of the changed staging store
+added L1. The tables keep each failing case, its severity, the fix now in the
+specification, and the test or run that covers it. Every test named here is
+in the regression list and runs under both simulators in ``make test``,
+unless its row says otherwise.
+
+First review
+------------
 
 .. list-table::
    :header-rows: 1
@@ -21,41 +26,104 @@ it. A row whose test is not written yet says so.
      - An instance repaired at row 17 by an earlier run starts a new run with the old repair active, reads row 17 through the spare and ends PASS. The chain then disables the spare while memory-ready rises.
      - high
      - Every run first loads, checks and updates a chain with every enable off.
-     - not written yet (march and repair units not built)
+     - ``chain_mem_repair_again`` (a second run with the same faults repairs again and writes the same record), ``unit_memctl_boot``
    * - DR2
      - A SHIFT_LOAD into the bank being committed overwrites words the commit has not shifted yet. Its CRC then fails, but the commit has already used the words.
      - high
      - The bank is decided at the header. A load or read naming the bank in commit answers BUSY and its flits are drained with no effect.
-     - not written yet (commit engine not built)
+     - ``chain_shift_dr2``, ``unit_engine``
    * - DR3
      - A SHIFT_READ waits behind a long forwarded response, a SHIFT_LOAD of the same chunk lands first, and the read returns the new pattern with a good CRC.
      - high
-     - A load or commit naming a bank that a queued or active read still reads waits for the read's last word.
-     - not written yet (commit engine not built)
+     - A load or commit naming a bank that a queued or active read still reads waits until the read's last word has been sent.
+     - ``chain_shift_dr3``, ``unit_engine``
    * - DR4
      - A second SHIFT_COMMIT is accepted while the single commit engine still shifts the first, so one of them loses its update.
      - medium
      - A commit is accepted only while the commit engine is idle, otherwise BUSY without advancing the sequence.
-     - not written yet (commit engine not built)
+     - ``chain_shift_dr4``, ``unit_engine``
    * - DR5
      - A watchdog expiry raises memory-ready while the march engine still writes, or power-off leaves a 4,096-bit commit shifting into an unpowered segment.
      - high
      - Watchdog expiry and power-off stop the march, chain and commit engines within 64 cycles with no update pulse. Memory-ready also needs the engines idle. An aborted commit makes SHIFT_READ answer ABORTED.
-     - not written yet (sequencer not built)
+     - commit: ``chain_shift_dr5``, ``chain_shift_dr5_wake``, ``unit_shift_stop``; march and chain: ``chain_mem_off_first``, ``chain_mem_off_chain``, ``chain_mem_off_rerun``, ``chain_mem_watchdog``, ``unit_memctl_power``, ``unit_memctl_watchdog``, ``unit_bist_stop``
    * - DR6
      - With one register for the record and the live state, a power-off during a re-run leaves NOT_RUN in the record, a firmware write drops a repair just found, and a reload cannot mark REPAIRED as re-verified.
      - high
      - Separate live state with ALLOCATED, and a record written only when a run completes and writable only while the sequencer is idle. A reload falls back to BIST on an invalid entry.
-     - not written yet (sequencer not built)
+     - ``chain_mem_reload_after_off``, ``chain_mem_record_write``, ``chain_mem_reload``, ``chain_mem_reload_invalid``
    * - DR7
      - A commit with sequence 255 is lost as the hub is reset. The retry then matches the "last executed" value 255 and gets a cached answer although it never ran.
      - high
      - A replay-valid bit, cleared by reset and set by the first executed state-changing command.
-     - see `Findings of the protocol models
+     - ``chain_seq_reset``, ``unit_engine`` (at sequence 255); the sequence model (``make model``, outside CI) finds the case when the replay-valid bit is taken out
+   * - DR8
+     - Boot of 8 x 2,048 x 32 with seven or eight instances repaired needs 184,320 cycles when reads are served one instance per cycle, above the bound of 174,032.
+     - high
+     - Reads are broadcast like writes, each instance holds its read data, and the single comparator steps through the held lanes while the next write goes out.
+     - ``chain_mem_boot_seven``, ``chain_mem_boot_all8`` (cycles from wake to memory-ready against 174,032), ``unit_bist_march_c_k8``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - A commit uses chunks 0 to 15. The tester then reloads the bank for a shorter commit, one load is lost on the wire, and the next commit shifts the stale chunk from the earlier pattern because its valid bit survived.
+     - high
+     - An accepted commit clears every valid bit of its bank.
+     - ``chain_shift_r1``, ``unit_engine``
+   * - R2
+     - A SHIFT_LOAD whose CRC fails, or whose corrupted header names a bank with capture data not yet read or another hub, writes over live bank data.
+     - high
+     - Each bank has its own RAM with a landing slot. A load writes the slot and copies it into the chunk only when its packet ends good.
+     - ``chain_shift_r2``, ``unit_engine``
+   * - R3
+     - A reload meets a chain check failure, yet the record is copied into the live state and memory-ready rises with repairs that never reached the SRAMs.
+     - high
+     - On a chain check failure during a reload no update pulse is given, nothing is copied, and a BIST run is made instead.
+     - ``chain_mem_reload_chain``, ``unit_memctl_reload``
+   * - R4
+     - XOFF arrives while a response is half sent. The sender stops mid-packet and the packet port of the receiver hangs.
+     - high
+     - A sender stops only at a packet boundary.
+     - ``chain_xoff_dn``, ``link_xoff_boundary``
+   * - R5
+     - A framing error in packet B's header retags packet A's trailer, which waits in the buffer, as a bad end.
+     - high
+     - A packet ends bad only if its own header entered the buffer.
+     - ``unit_link_rx`` (a violation in a header flit); the formal proof of the receive buffer (``make formal``)
+
+Review of the landing slot
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - Load 1 (bank 0, chunk 0) ends good while the response queue is full, so the engine stalls on its trailer. The receive buffer fills with load 2's header and first words (bank 0, chunk 1). When the copy of load 1 starts, load 2's words land in the same slot on the same one-port RAM, and either chunk loses data while both loads answer OK.
+     - high
+     - The copy is part of the load's execution. The engine takes no further flit until the copy's last write, each RAM port has one owner per cycle, and the copy moves read data straight to write data.
+     - ``chain_shift_l1``, ``unit_engine``; the one-owner assertion of the staging store in every run
+
+Findings of the protocol models
 -------------------------------
 
 The Murphi models described in the protocol model notes found two faults in
-the plan after this review. Both changed the specification.
+the plan after the first review. Both changed the specification.
 
 .. list-table::
    :header-rows: 1
@@ -76,22 +144,3 @@ the plan after this review. Both changed the specification.
      - high
      - The expected number skips 0 after 255, so 0 is expected only after a reset.
      - ``unit_engine`` (wrap and reset), ``chain_seq_wrap``
-
-Coverage of this landing
-------------------------
-
-The tests below are in the regression list and run under both simulators in
-``make test``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
-
-   * - id
-     - tests
-   * - DR7
-     - ``chain_seq_reset`` resets a hub between a REG_WRITE and its retry and expects SEQ_ERR with expected 0; ``unit_engine`` does the same at sequence 255; the sequence model ``dv/murphi/sbr_seq.m`` (``make model``, outside CI) finds this case when the replay-valid bit is taken out.
-   * - R4
-     - ``chain_xoff_dn`` stops hub 0's downstream port while hub 1 sends a response and then clears the stop with a REG_WRITE; ``link_xoff_boundary`` checks that a sender stops only between packets.
-   * - R5
-     - ``unit_link_rx`` puts a violation into a header flit and expects no bad end; the formal proof of the receive buffer (``make formal``, outside CI) shows that a bad end never changes an earlier packet's entries.

@@ -952,6 +952,10 @@ A BIST run does the following:
    and the done interrupt is set, with the unrepairable interrupt if any
    instance is UNREPAIRABLE.
 
+The row of a live state is the allocated row. It is 0 while no row has been
+allocated in the run, and an instance that becomes UNREPAIRABLE keeps the row
+it had.
+
 The repair record ``RECORD[i]`` holds a state and a row per instance. It is
 written from the live state only when a run completes, and firmware or the
 tester may write it while the sequencer does not run.
@@ -983,7 +987,8 @@ ALLOCATED) return to NOT_RUN with row 0 and the timeout flag clear. The record
 is not written. An update pulse that falls in the cycles before the request
 has passed the synchronizer (at most 3 cycles after the change) is given,
 because the hub cannot see the request yet. ``SEQ_STATUS[4]`` stays set
-while the sequencer is stopping.
+while the sequencer is stopping. ``SEQ_STATUS`` bits 6 to 8 are cleared when a
+wake or the start bit begins a run or reload, and hold until then.
 
 A watchdog counts the cycles of a BIST run or reload and expires after
 2^n cycles, with n from ``BOOT_CTRL``. It starts with the wake or the start
