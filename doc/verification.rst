@@ -60,6 +60,29 @@ Testbenches
        wrap after 255, lengths, opcodes, addresses, NO_ROUTE, every status
        bit, the start pulse, resets in mid-packet, and a packet and an APB
        transfer in the first cycle after reset.
+   * - ``tb_shift``
+     - ``sbr_stage`` and ``sbr_iae_shift``
+     - Own segment models and an independent model of the bank bits. Commit
+       lengths 1, 31, 32, 33, 255, 256, 257, 4,095 and 4,096 with and
+       without capture in both banks, stops before, during and at the end of
+       the shift, back-to-back commits with command and response traffic on
+       the other bank, resets in mid-shift and a start in the first cycle
+       after reset.
+   * - ``tb_bist``
+     - ``sbr_bist``
+     - SRAM models behind the test bus contract with stuck-at, transition and
+       coupling faults, and a march model that predicts every operation seen
+       by each instance and every fail report. March C- over 1, 2 and 8
+       instances against the cycle bound, both backgrounds, custom and random
+       programs, instances of different sizes, drops in mid-element, stops,
+       resets in mid-pass.
+   * - ``tb_memctl``
+     - ``sbr_repair`` and ``sbr_seq``
+     - A march stand-in that reports chosen fails, a repair chain model that
+       can be broken, and an expected-state model. Boots with repairs and
+       unrepairable instances, chain check failures in each chain operation,
+       valid and invalid reloads, watchdog expiry, power-off in every
+       sequencer state, the start bit, resets in mid-run.
    * - ``tb_sbr_tester``
      - the tester model against two link ports
      - Self-test of the tester model: every outcome both ways, lost and
@@ -72,9 +95,10 @@ Testbenches
        The tests are listed below.
    * - ``tb_chain``
      - three ``sbr_top`` hubs (HUB_ID 1, 2, 3)
-     - Tester model, wire models, APB master per hub and the reference model
-       ``sbr_model_pkg``. Described in ``dv/README.rst``; the tests are listed
-       below.
+     - Tester model, wire models, APB master per hub, segment models, SRAM
+       models with the repair chain, a power controller model per hub, and the
+       reference models ``sbr_model_pkg`` and ``sbr_mem_model_pkg``. Described
+       in ``dv/README.rst``; the tests are listed below.
 
 Reference model
 ---------------
@@ -194,6 +218,53 @@ Chain tests
    * - ``noise_1`` to ``noise_3``
      - random traffic with half-bit flips at 1e-4 and retries; registers and
        ``SEQ_STATE`` equal the model at the end
+   * - ``shift_single_hub0`` to ``shift_single_hub2``
+     - load, commit and read back shifts of 1, 31, 32, 33, 255, 256, 257,
+       4,095 and 4,096 bits into segments of every hub; every pin of each
+       commit, the update register and capture data against the model
+   * - ``shift_read_all``, ``shift_alternate``
+     - SHIFT_READ of every chunk; back-to-back commits alternating banks
+   * - ``shift_sustained_p2``, ``shift_sustained_m2``
+     - a 4,096-bit shift to hub 2 through three hops with each hop 2% faster
+       or slower than the one above; every command-direction link must be
+       busy at least 95% of the time from the first flit
+   * - ``shift_codes``, ``shift_retry``, ``shift_hop_past_end``
+     - BUSY, ABORTED, NOT_READY, BAD_ADDR, BAD_LEN and NO_POWER; commits
+       retried after a lost answer applied once; shift commands past the last
+       hub answered NO_ROUTE
+   * - ``shift_dr2`` to ``shift_dr5``, ``shift_dr5_wake``, ``shift_r1``,
+       ``shift_r2``, ``shift_l1``
+     - the design review cases of the same name (see the design review)
+   * - ``shift_reset_hub0`` to ``shift_reset_hub2``
+     - one hub reset in mid-shift, then a shift command as soon as its link
+       is up
+   * - ``shift_noise_1`` to ``shift_noise_3``
+     - sustained shifts with half-bit flips at 1e-4 on every wire: no
+       corrupted command executes, update counts equal the model's, credits
+       restored within 16 clean packets
+   * - ``mem_boot_clean``, ``mem_boot_seven``, ``mem_boot_all8``,
+       ``mem_boot_three``
+     - full-size boots of hub 1 with no fault, seven and eight repaired
+       instances against 174,032 cycles, and all three hubs booting together
+   * - ``mem_row_faults``, ``mem_two_rows``, ``mem_spare_fault``,
+       ``mem_checker``
+     - several faults in one row, faults in two rows, a fault in the spare
+       row, the checkerboard background
+   * - ``mem_off_first``, ``mem_off_chain``, ``mem_off_rerun``,
+       ``mem_watchdog``
+     - power-off in the first pass, the chain operation and the re-run, and
+       watchdog expiry, with the 64-cycle stop checked on the pins
+   * - ``mem_reload``, ``mem_reload_invalid``, ``mem_reload_chain``,
+       ``mem_chain_broken``, ``mem_reload_after_off``
+     - reloads of a valid record, an invalid entry and a failing chain check,
+       a broken chain in a BIST run, and a reload after a power-off in the
+       re-run
+   * - ``mem_start_bit``, ``mem_record_write``, ``mem_repair_again``
+     - a firmware run with the start bit, record writes while running and
+       while idle, and a second run with the same faults
+   * - ``mem_reset_bist``, ``mem_first_cycle``
+     - a hub reset in mid-BIST, and an APB and a packet access in the first
+       cycle after reset
 
 Coverage
 --------
@@ -226,9 +297,15 @@ exclusion.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below are from ``make coverage`` on the present RTL with every
-test of the regression list. ``sbr_apb.sv``, ``sbr_top.sv`` and ``sbr_pkg.sv``
-hold no line or branch coverage point.
+The figures below are from ``make coverage`` on the present RTL with the
+unit, checker and link port tests of the regression list, 64 tests in all.
+The chain tests are not included, because the coverage build of ``tb_chain``
+failed in that run on a testbench line that was being changed at the time (a
+``wait`` on a string comparison, whose C++ the open simulator writes with
+unescaped quotes). The run took 36 minutes on a machine shared with other
+builds, most of it in the builds.
+``sbr_apb.sv``, ``sbr_top.sv`` and ``sbr_pkg.sv`` hold no line or branch
+coverage point.
 
 .. list-table::
    :header-rows: 1
@@ -237,24 +314,30 @@ hold no line or branch coverage point.
    * - file
      - lines
      - branches
+   * - ``sbr_bist.sv``
+     - 120 of 120
+     - 64 of 64
    * - ``sbr_crc16.sv``
      - 12 of 12
      - 5 of 5
    * - ``sbr_credit.sv``
      - 118 of 118
-     - 55 of 55
+     - 54 of 55
    * - ``sbr_iae_cmd.sv``
-     - 85 of 85
-     - 64 of 64
+     - 181 of 181
+     - 137 of 139
    * - ``sbr_iae_resp.sv``
-     - 50 of 50
+     - 72 of 72
+     - 49 of 49
+   * - ``sbr_iae_shift.sv``
+     - 62 of 62
      - 38 of 38
    * - ``sbr_link_port.sv``
-     - 10 of 10
-     - 4 of 4
+     - 19 of 19
+     - 9 of 10
    * - ``sbr_link_rx.sv``
-     - 154 of 154
-     - 59 of 59
+     - 191 of 193
+     - 115 of 119
    * - ``sbr_link_tx.sv``
      - 101 of 101
      - 25 of 25
@@ -264,9 +347,15 @@ hold no line or branch coverage point.
    * - ``sbr_man_tx.sv``
      - 16 of 16
      - 7 of 7
+   * - ``sbr_ram_sp.sv``
+     - 5 of 5
+     - 4 of 4
    * - ``sbr_regs.sv``
      - 128 of 128
      - 57 of 57
+   * - ``sbr_repair.sv``
+     - 155 of 155
+     - 62 of 62
    * - ``sbr_resp_arb.sv``
      - 44 of 44
      - 19 of 19
@@ -274,36 +363,52 @@ hold no line or branch coverage point.
      - 28 of 28
      - 15 of 15
    * - ``sbr_rx_fifo.sv``
-     - 26 of 26
-     - 21 of 21
+     - 44 of 44
+     - 44 of 44
+   * - ``sbr_seq.sv``
+     - 121 of 121
+     - 68 of 68
+   * - ``sbr_stage.sv``
+     - 11 of 11
+     - 5 of 5
    * - ``sbr_sync.sv``
      - 7 of 7
      - 2 of 2
    * - total
-     - 849 of 849 (100%)
-     - 399 of 399 (100%)
+     - 1505 of 1507 (99.9%)
+     - 807 of 815 (99.0%)
 
-Three exclusions apply. Two are the ``default`` arms of the packet state
-``case`` in ``sbr_link_rx.sv``, which the six named states never reach. The
-third is the clear arm of the error counter function in ``sbr_link_port.sv``,
-whose count the open simulator loses because the arm ends in ``return``. Its
-block count exceeds its ``else`` count whenever ``LINK_CTRL`` clears the
-counters, so the arm does run.
+Six exclusions apply, each the ``default`` arm of a state ``case`` whose
+named states fill or bound the state register (``sbr_link_rx.sv`` twice,
+``sbr_bist.sv``, ``sbr_iae_shift.sv``, ``sbr_seq.sv``), or the clear arm of
+the error counter function in ``sbr_link_port.sv``, whose count the open
+simulator loses because the arm ends in ``return``. The line numbers of the
+``sbr_link_rx.sv`` and ``sbr_link_port.sv`` exclusions must be checked again
+whenever those files change.
 
-Cover points not reached at the top level in that run: a reset of the third
-hub while traffic passes through it (``c_reset_busy_hub3``), and the response
-codes BUSY, ABORTED, NOT_READY, NO_POWER and REFUSED. The codes belong to units
-not built yet, except REFUSED, which ``unit_engine`` reaches. The tests
-``chain_reset_busy_hub1`` and ``chain_reset_busy_hub2`` were added after that
-run and reach ``c_reset_busy_hub2`` and ``c_reset_busy_hub3`` in a coverage run
-of those two tests alone.
+Every cover point of the new units is reached at unit level, as the table of
+cover points shows. The points bound into ``sbr_top`` need the chain tests
+and were not measured in this run. The coverage build of ``tb_chain`` alone
+takes about 7 minutes, and ``chain_shift_codes`` runs for 86 s with coverage
+on.
+
+The unit and link port tests alone exceed the 90% target for lines and
+branches, so the chain tests add cover points of the whole hub rather than
+line or branch coverage. ``COVERAGE_SKIP`` in ``dv/coverage.mk`` names tests
+that the coverage run leaves out, each with its reason in a comment, and the
+report lists them. It is empty. Once a complete run shows which tests are
+the only ones to reach a cover point, the longest chain tests that reach
+none alone (the noise, sustained-shift and eight-instance boot tests are the
+first candidates) can be skipped to keep the coverage run inside the CI
+time.
 
 Cover points
 ------------
 
 The cover points are labelled cover properties in ``dv/cover/sbr_cover.sv``,
-bound into ``sbr_top``, ``sbr_link_rx``, ``sbr_credit`` and ``sbr_rx_fifo``
-in every testbench that contains them. Covergroups are not used because the
+bound into ``sbr_top``, ``sbr_link_rx``, ``sbr_credit``, ``sbr_rx_fifo``,
+``sbr_iae_cmd``, ``sbr_iae_shift`` and ``sbr_seq`` in every testbench that
+contains them (``COVERAGE_TOPS`` in ``dv/coverage.mk``). Covergroups are not used because the
 open simulator samples every instance of a covergroup from one instance.
 Points that are a single arm of the RTL are read from branch coverage
 instead. The report lists every cover property with its count and the tests
@@ -326,9 +431,10 @@ that reach it.
        ``reg_write``, ``seq_retry``, ``noise_*``
    * - response BUSY, ABORTED, NOT_READY, NO_POWER, REFUSED
      - ``c_rsp_*``
-     - not reached: the shift unit and the sequencer are not built, and the
-       chain holds power good. REFUSED is reached at unit level by
-       ``unit_engine`` only
+     - BUSY, NOT_READY and NO_POWER: ``shift_codes``, in a separate run of
+       ``ping``, ``reg_write`` and ``shift_codes`` on the present RTL.
+       ABORTED and REFUSED were not in that run. At unit level
+       ``unit_engine`` reaches every one
    * - every symbol kind received while locked: IDLE, START, END, ABORT,
        RESYNC with each id, TOKEN, RREQ, XOFF, XON, RACK with each id
      - ``c_sym_*``
@@ -412,36 +518,32 @@ that reach it.
    * - APB access in the first cycle after each hub's reset
      - ``c_first_access_hub1`` to ``_hub3`` (by HUB_ID)
      - ``apb_first_cycle``
-
-Planned tests
--------------
-
-These cases come from the design review and belong to units that are not
-built yet. Each becomes a chain test when its unit lands.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 90
-
-   * - case
-     - test
-   * - DR1
-     - repair, then a second run with the same faults; the second run must repair again and write the same record; also a run from random repair-latch contents
-   * - DR2
-     - a SHIFT_LOAD to the bank in commit answers BUSY and the segment model receives exactly the staged pattern
-   * - DR3
-     - SHIFT_READ then SHIFT_LOAD of the same chunk while the upstream port is held busy by a downstream response; the read returns the old data
-   * - DR4
-     - two commits back to back; the second gets BUSY, its retry after completion succeeds, each segment sees exactly one update
-   * - DR5
-     - power-off during the first pass, the chain shift, the re-run and a commit, and a watchdog expiry mid-run; every select, update and acknowledge falls within 64 cycles and the test bus and chain stay quiet after it
-   * - DR6
-     - power-off during a re-run then reload; a record write during a run is refused; a valid reload raises memory-ready within the chain time; a reload with a bad entry falls back to BIST
-   * - DR8
-     - boot of eight 2,048 x 32 instances with every instance repaired, within 174,032 cycles from wake to memory-ready
-   * - R1
-     - load and commit a bank, then load every chunk but one and commit again; the second commit answers NOT_READY, also after a power-off abort
-   * - R2
-     - a SHIFT_LOAD with a bad CRC naming the bank that holds unread capture data; a later SHIFT_READ returns the capture data
-   * - R3
-     - a reload whose chain check fails; no update pulse, nothing copied to the live state, and a BIST run follows
+   * - every response code of SHIFT_LOAD (OK, BUSY, BAD_LEN), SHIFT_COMMIT
+       (OK, SEQ_ERR, BUSY, BAD_ADDR, BAD_LEN, NO_POWER, NOT_READY) and
+       SHIFT_READ (OK, BUSY, ABORTED, NOT_READY, BAD_LEN)
+     - ``c_load_*``, ``c_commit_*``, ``c_read_*`` in ``sbr_iae_cmd``
+     - ``unit_engine``, every code
+   * - commit lengths 1, 31, 32, 33, 255, 256, 257, 4,095 and 4,096, and a
+       commit with capture from each bank
+     - ``c_length_*``, ``c_commit_bank0_capture``,
+       ``c_commit_bank1_capture`` in ``sbr_iae_shift``
+     - ``unit_shift_lengths`` every length, ``unit_shift_back_to_back``,
+       ``unit_shift_stop``, ``unit_engine`` some
+   * - a stop before the first shift, during the shift, at the capture
+       pulse, and a commit that ends with abort
+     - ``c_stop_before_shift``, ``c_stop_mid_shift``, ``c_stop_at_capture``,
+       ``c_abort``
+     - ``unit_shift_stop``, and ``unit_engine`` for a stop during the shift
+   * - every sequencer state
+     - ``c_seq_*`` in ``sbr_seq``
+     - ``unit_memctl_*``, ``sva_memctl_*``
+   * - chain check failure in the clear, repair and reload chain operations,
+       reload fallback, watchdog expiry, power-off while running, start bit
+       while memory is ready
+     - ``c_chain_fail_clear``, ``c_chain_fail_repair``,
+       ``c_chain_fail_reload``, ``c_reload_fallback``, ``c_watchdog_expiry``,
+       ``c_power_off_running``, ``c_start_bit_rerun``
+     - clear and repair chain failures: ``unit_memctl_chain``. Reload chain
+       failure and fallback: ``unit_memctl_reload``. Expiry:
+       ``unit_memctl_watchdog``, ``unit_memctl_power``. Power-off: every
+       ``unit_memctl`` test. Start bit: ``unit_memctl_boot``
