@@ -32,7 +32,7 @@ The same properties are written again as concurrent assertions in checker module
 Receive buffer
 --------------
 
-``fv_rx_fifo`` holds ``sbr_rx_fifo`` at its default depth of 4. A flit is built in its slot by bit writes (a free bit at a free index) and then pushed with a free kind, so the tracked value is the 32 bits written since the last push together with the kind, and an end entry takes its data from its kind. The inputs are free except that nothing is written or pushed while the buffer is full, a push follows all 32 bit writes of a header or payload flit, and nothing arrives during reset. An abort may come at any time, also with a push or with the pending end already set, so the properties hold for more than the receive path produces. One pushed entry is picked at random and followed through the buffer with the number of real entries ahead of it. An abort in a cycle without a push turns the entry into ``{0, END_BAD}`` only while it is the newest unread entry. An abort with a push turns the pushed flit into the bad end (the receive path never does this, the unit testbench does).
+``fv_rx_fifo`` holds ``sbr_rx_fifo`` at its default depth of 4. A flit is built in its slot by bit writes of free bits in wire order, starting again at bit 0 when a flit is cut short, and is then pushed with a free kind. A header or payload push follows all 32 bit writes, an end entry takes its data from its kind, and no bit is written in the cycle of a push. Nothing is written or pushed while the buffer is full, and nothing arrives during reset. An abort may come at any time, also with a push or with the pending end already set, so the properties hold for more than the receive path produces. One pushed entry is picked at random and followed through the buffer with the number of real entries ahead of it. An abort in a cycle without a push turns the entry into ``{0, END_BAD}`` only while it is the newest unread entry. An abort with a push turns the pushed flit into the bad end (the receive path never does this, the unit testbench does).
 
 .. list-table::
    :header-rows: 1
