@@ -194,9 +194,9 @@ module sbr_regs
   logic    config_refused;
   result_e result;
 
-  // run configuration and record are frozen while the sequencer runs
-  assign config_refused = (hit_record || hit_elem || access_addr == REG_MARCH_LEN
-      || access_addr == REG_BOOT_CTRL) && (i_seq_running || i_record_load);
+  // configuration is frozen while the sequencer runs, the record also in its write cycle
+  assign config_refused = ((hit_record || hit_elem || access_addr == REG_MARCH_LEN
+      || access_addr == REG_BOOT_CTRL) && i_seq_running) || (hit_record && i_record_load);
 
   always_comb begin
     if (access_write) begin

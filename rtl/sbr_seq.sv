@@ -117,7 +117,7 @@ module sbr_seq
     begin_run       = 1'b0;
     run_complete    = 1'b0;
     reload_complete = 1'b0;
-    chain_failed    = 1'b0;
+    chain_failed    = i_chain_done && !i_chain_ok;
     fall_back       = 1'b0;
 
     if (state_r != SEQ_IDLE && state_r != SEQ_STOPPING && !power_ok) begin
@@ -134,7 +134,6 @@ module sbr_seq
         end
         SEQ_CHAIN_CLEAR: begin
           if (finish_r) begin
-            chain_failed = !i_chain_ok;
             run_complete = !i_chain_ok;
             state_nxt    = i_chain_ok ? SEQ_FIRST_PASS : SEQ_READY;
           end
@@ -147,7 +146,6 @@ module sbr_seq
         end
         SEQ_REPAIR_CHAIN: begin
           if (finish_r) begin
-            chain_failed = !i_chain_ok;
             run_complete = !i_chain_ok;
             state_nxt    = i_chain_ok ? SEQ_RERUN : SEQ_READY;
           end
@@ -163,7 +161,6 @@ module sbr_seq
             fall_back = 1'b1;
             state_nxt = SEQ_CHAIN_CLEAR;
           end else if (finish_r) begin
-            chain_failed    = !i_chain_ok;
             fall_back       = !i_chain_ok;
             reload_complete = i_chain_ok;
             state_nxt       = i_chain_ok ? SEQ_READY : SEQ_CHAIN_CLEAR;

@@ -4,6 +4,25 @@ module tb_bist;
   localparam int unsigned FULL_WORDS[8] = '{2048, 2048, 2048, 2048, 2048, 2048, 2048, 2048};
   localparam int unsigned MIXED_WORDS[4] = '{1024, 512, 1024, 256};
   localparam int unsigned PAIR_WORDS[2] = '{512, 256};
+  localparam int unsigned WIDE_WORDS[16] = '{
+      256,
+      4,
+      128,
+      252,
+      8,
+      64,
+      256,
+      12,
+      200,
+      16,
+      32,
+      180,
+      4,
+      96,
+      44,
+      240
+  };
+  localparam int unsigned SINGLE_WORDS[1] = '{32};
 
   logic clk = 1'b0;
   always #5 clk = !clk;
@@ -38,6 +57,26 @@ module tb_bist;
       .i_clk(clk)
   );
 
+  tb_bist_env #(
+      .NUM_MEMS    (16),
+      .ADDR_W      (8),
+      .MEM_WORDS   (WIDE_WORDS),
+      .MEM_COL_BITS(2),
+      .NAME        ("16 mixed")
+  ) u_env16 (
+      .i_clk(clk)
+  );
+
+  tb_bist_env #(
+      .NUM_MEMS    (1),
+      .ADDR_W      (5),
+      .MEM_WORDS   (SINGLE_WORDS),
+      .MEM_COL_BITS(1),
+      .NAME        ("32")
+  ) u_env1 (
+      .i_clk(clk)
+  );
+
   string test;
   int unsigned seed;
   bit known;
@@ -50,6 +89,10 @@ module tb_bist;
       $fatal(1);
     end
   end
+
+  function automatic int errors();
+    return u_env8.errors + u_env4.errors + u_env2.errors + u_env16.errors + u_env1.errors;
+  endfunction
 
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "unit_bist_march_c_k8";
@@ -67,6 +110,8 @@ module tb_bist;
       "unit_bist_programs": begin
         u_env4.test_programs();
         u_env2.test_programs();
+        u_env16.test_programs();
+        u_env1.test_programs();
       end
       "unit_bist_drop": begin
         u_env4.test_drop(4'b0101);
@@ -77,14 +122,16 @@ module tb_bist;
       "unit_bist_random": begin
         u_env4.test_random(20);
         u_env2.test_random(20);
+        u_env16.test_random(12);
+        u_env1.test_random(20);
       end
       default: known = 1'b0;
     endcase
 
     if (!known) begin
       $display("FAIL %s: no such test", test);
-    end else if (u_env8.errors + u_env4.errors + u_env2.errors != 0) begin
-      $display("FAIL %s: %0d errors", test, u_env8.errors + u_env4.errors + u_env2.errors);
+    end else if (errors() != 0) begin
+      $display("FAIL %s: %0d errors", test, errors());
     end else begin
       $display("PASS %s", test);
     end

@@ -452,6 +452,7 @@ module tb_bist_env
     logic [NUM_MEMS-1:0] all = '1;
     clear_faults();
     for (int i = 0; i < NUM_MEMS; i++) random_fault(i);
+    mems[0].add_fault(FAULT_STUCK, MEM_WORDS[0] - 1, 0, 1'b1);
     reset_unit(2);
 
     // empty program, then one above eight elements

@@ -233,6 +233,7 @@ module tb_memctl
   int slot_mem[MAX_PASS];
   int slot_row[MAX_PASS];
   int pass_len = 0;
+  int forced_pass_len = -1;
   int pass_pos = 0;
   int stop_wait = 0;
   bit done_late = 0;
@@ -268,6 +269,7 @@ module tb_memctl
     end
 
     pass_len = 60 + $urandom_range(300) + 12 * first_mem.size();
+    if (forced_pass_len > 0) pass_len = forced_pass_len;
     if (pass_len > MAX_PASS - 8) pass_len = MAX_PASS - 8;
     for (int c = 0; c < MAX_PASS; c++) slot_mem[c] = -1;
     gap = (pass_len - 10) / (first_mem.size() + 1);
@@ -337,6 +339,14 @@ module tb_memctl
   // register file side: record load and events
   logic [IRQ_W-1:0] irq_seen = '0;
   int record_writes = 0;
+  int unsigned wake_cycle = 0;
+  int unsigned update_cycle = 0;
+  int unsigned record_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rep_update) update_cycle <= cycle;
+    if (record_write) record_cycle <= cycle;
+  end
 
   always @(posedge clk) begin
     if (record_write) begin
@@ -367,6 +377,8 @@ module tb_memctl
       if (cycle > off_time + 4 && (rep_update || bist_start || chain_start || record_write)) begin
         fail("activity after the power-off");
       end
+      // a run that completes before the request has passed the synchronizer keeps its record
+      if (cycle == off_time + 5) off_record_writes = record_writes;
       if (cycle >= off_time + ABORT_CYCLES) begin
         if (!off_stop_seen) fail("no stop pulse within the power-off bound");
         if (bist_busy || chain_busy || rep_shift || mem_ready || wake_ack) begin
@@ -384,7 +396,10 @@ module tb_memctl
                    ));
             end
           end
-          if (record_writes != off_record_writes) fail("record written after the power-off");
+          if (record_writes != off_record_writes) begin
+            fail($sformatf("record written %0d cycles after the power-off", record_cycle - off_time
+                 ));
+          end
         end
       end
     end
@@ -548,6 +563,7 @@ module tb_memctl
     pwr_async  = 1'b1;
     wake_async = 1'b1;
     off_active = 0;
+    wake_cycle = cycle;
   endtask
 
   task automatic wait_ready();
@@ -812,6 +828,71 @@ module tb_memctl
     end
   endtask
 
+  // expiry in the cycles around the end of a failing repair chain: an instance
+  // that the chain made UNREPAIRABLE must come with the chain check flags
+  task automatic test_expiry_at_chain_end();
+    int edge_runs;
+    edge_runs = 0;
+    for (int length = 150; length <= 200; length++) begin
+      bit chain_made;
+      random_faults(1);
+      fault_count[0] = 1;
+      randomize_chain();
+      wdog_exp = 5'd9;
+      boot_reload = 1'b0;
+      break_op = 1;
+      break_mem = $urandom_range(NUM_MEMS - 1);
+      forced_pass_len = length;
+      clear_counts();
+      wake();
+      wait_ready();
+      checks++;
+      chain_made = 0;
+      for (int i = 0; i < int'(NUM_MEMS); i++) begin
+        if (fault_count[i] == 1 && live_state[i] == MEM_UNREPAIRABLE && !live_timeout[i]) begin
+          chain_made = 1;
+        end
+      end
+      if (chain_made && (!irq_seen[IRQ_CHAIN] || !status[SEQ_STATUS_CHAIN_FAIL])) begin
+        fail($sformatf(
+             "pass of %0d cycles: chain check failure without its interrupt or status", length));
+      end
+      if (chain_made && irq_seen[IRQ_WATCHDOG]) edge_runs++;
+      power_off(0);
+    end
+    forced_pass_len = -1;
+    wdog_exp = BOOT_WDOG_RESET;
+    if (edge_runs == 0) fail("no expiry met the end of the repair chain");
+  endtask
+
+  // power-off in the cycles around the last repair chain update and the record write
+  task automatic test_power_at_phase_end();
+    int unsigned targets[2];
+    random_faults(1);
+    fault_count[0] = 1;
+    randomize_chain();
+    forced_pass_len = 200;
+    boot(0, -1);
+    targets[0] = update_cycle - wake_cycle;
+    targets[1] = record_cycle - wake_cycle;
+    power_off(0);
+    foreach (targets[t]) begin
+      for (int offset = -6; offset <= 3; offset++) begin
+        random_faults(1);
+        fault_count[0] = 1;
+        randomize_chain();
+        break_op = -1;
+        clear_counts();
+        wake();
+        while (cycle < wake_cycle + targets[t] + offset) @(negedge clk);
+        power_off($urandom_range(1));
+        boot(0, -1);
+        power_off($urandom_range(1));
+      end
+    end
+    forced_pass_len = -1;
+  endtask
+
   task automatic test_power(int rounds);
     seq_state_e targets[8];
     targets = '{
@@ -897,8 +978,14 @@ module tb_memctl
       "unit_memctl_boot": test_boot(12);
       "unit_memctl_chain": test_chain(8);
       "unit_memctl_reload": test_reload(12);
-      "unit_memctl_watchdog": test_watchdog(9);
-      "unit_memctl_power": test_power(16);
+      "unit_memctl_watchdog": begin
+        test_watchdog(9);
+        test_expiry_at_chain_end();
+      end
+      "unit_memctl_power": begin
+        test_power(16);
+        test_power_at_phase_end();
+      end
       "unit_memctl_reset": test_reset(6);
       "unit_memctl_all": begin
         test_boot(4);
