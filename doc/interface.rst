@@ -735,7 +735,9 @@ read with ``PSLVERR`` returns zero. ``i_paddr[1:0]`` is ignored. The same
 cases answer a packet with BAD_ADDR or REFUSED.
 
 Writes to ``BOOT_CTRL``, ``MARCH_LEN``, ``MARCH_ELEM`` and ``RECORD`` are
-refused while the sequencer runs a BIST run or a reload. Where hardware and
+refused while the sequencer runs a BIST run or a reload. A write to ``RECORD``
+in the cycle in which a completed run writes the record is refused as well,
+and the record keeps the run's result. Where hardware and
 software change one register in the same cycle, the outcome is given with the
 register.
 
@@ -984,9 +986,9 @@ change at the synchronizer input the march, chain and commit engines stop with
 no chain or segment update pulse, every test bus select falls,
 ``o_mem_ready`` and ``o_wake_ack`` fall, and unfinished instances (NOT_RUN or
 ALLOCATED) return to NOT_RUN with row 0 and the timeout flag clear. The record
-is not written. An update pulse that falls in the cycles before the request
-has passed the synchronizer (at most 3 cycles after the change) is given,
-because the hub cannot see the request yet. ``SEQ_STATUS[4]`` stays set
+is not written. An update pulse or a record write that falls in the cycles
+before the request has passed the synchronizer (at most 3 cycles after the
+change) is given, because the hub cannot see the request yet. ``SEQ_STATUS[4]`` stays set
 while the sequencer is stopping. ``SEQ_STATUS`` bits 6 to 8 are cleared when a
 wake or the start bit begins a run or reload, and hold until then.
 
