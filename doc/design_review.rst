@@ -26,7 +26,7 @@ First review
      - An instance repaired at row 17 by an earlier run starts a new run with the old repair active, reads row 17 through the spare and ends PASS. The chain then disables the spare while memory-ready rises.
      - high
      - Every run first loads, checks and updates a chain with every enable off.
-     - ``chain_mem_repair_again`` (a second run with the same faults repairs again and writes the same record), ``unit_memctl_boot``
+     - ``chain_mem_repair_again`` (a run by the start bit, a new wake with the old repairs in the latches and runs from random latch contents each repair the same rows again), ``unit_memctl_boot``
    * - DR2
      - A SHIFT_LOAD into the bank being committed overwrites words the commit has not shifted yet. Its CRC then fails, but the commit has already used the words.
      - high
@@ -46,7 +46,7 @@ First review
      - A watchdog expiry raises memory-ready while the march engine still writes, or power-off leaves a 4,096-bit commit shifting into an unpowered segment.
      - high
      - Watchdog expiry and power-off stop the march, chain and commit engines within 64 cycles with no update pulse. Memory-ready also needs the engines idle. An aborted commit makes SHIFT_READ answer ABORTED.
-     - commit: ``chain_shift_dr5``, ``chain_shift_dr5_wake``, ``unit_shift_stop``; march and chain: ``chain_mem_off_first``, ``chain_mem_off_chain``, ``chain_mem_off_rerun``, ``chain_mem_watchdog``, ``unit_memctl_power``, ``unit_memctl_watchdog``, ``unit_bist_stop``
+     - Commit stopped by power-off: ``chain_shift_dr5``, ``chain_shift_dr5_wake``, ``unit_shift_stop``. March and chain engines: ``chain_mem_off_first``, ``chain_mem_off_chain``, ``chain_mem_off_rerun``, ``chain_mem_watchdog``, ``unit_memctl_power``, ``unit_memctl_watchdog``, ``unit_bist_stop``. No test lets the watchdog expire during a commit.
    * - DR6
      - With one register for the record and the live state, a power-off during a re-run leaves NOT_RUN in the record, a firmware write drops a repair just found, and a reload cannot mark REPAIRED as re-verified.
      - high
@@ -56,7 +56,7 @@ First review
      - A commit with sequence 255 is lost as the hub is reset. The retry then matches the "last executed" value 255 and gets a cached answer although it never ran.
      - high
      - A replay-valid bit, cleared by reset and set by the first executed state-changing command.
-     - ``chain_seq_reset``, ``unit_engine`` (at sequence 255); the sequence model (``make model``, outside CI) finds the case when the replay-valid bit is taken out
+     - ``unit_engine`` (a write at sequence 255, a reset, then its retry). ``chain_seq_reset`` resets a hub between a write and its retry at a low sequence number. The sequence model (``make model``, outside CI) finds the case when the replay-valid bit is taken out.
    * - DR8
      - Boot of 8 x 2,048 x 32 with seven or eight instances repaired needs 184,320 cycles when reads are served one instance per cycle, above the bound of 174,032.
      - high
@@ -99,7 +99,7 @@ Second review
      - A framing error in packet B's header retags packet A's trailer, which waits in the buffer, as a bad end.
      - high
      - A packet ends bad only if its own header entered the buffer.
-     - ``unit_link_rx`` (a violation in a header flit); the formal proof of the receive buffer (``make formal``)
+     - ``unit_link_rx`` (a violation in a header flit) and the formal proof of the receive buffer (``a_earlier_kept``, ``make formal``)
 
 Review of the landing slot
 --------------------------
@@ -117,7 +117,7 @@ Review of the landing slot
      - Load 1 (bank 0, chunk 0) ends good while the response queue is full, so the engine stalls on its trailer. The receive buffer fills with load 2's header and first words (bank 0, chunk 1). When the copy of load 1 starts, load 2's words land in the same slot on the same one-port RAM, and either chunk loses data while both loads answer OK.
      - high
      - The copy is part of the load's execution. The engine takes no further flit until the copy's last write, each RAM port has one owner per cycle, and the copy moves read data straight to write data.
-     - ``chain_shift_l1``, ``unit_engine``; the one-owner assertion of the staging store in every run
+     - ``unit_engine`` (three loads of one bank behind a response path held for 300 cycles), ``chain_shift_l1`` (two loads to hub 1 held behind its stopped upstream send side, then committed and read back), and the one-owner assertion of the staging store in every run
 
 Findings of the protocol models
 -------------------------------

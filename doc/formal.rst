@@ -5,7 +5,7 @@ Eight units are proved with SymbiYosys at small sizes: the receive buffer, the c
 
 Each ``prove`` task is a full proof with the PDR engine of ABC unless the results table says otherwise. Each ``cover`` task is a bounded search with Yices that reaches every cover point of the harness, so no property holds only because its assumptions leave nothing to check. Run times are the wall-clock times of one run of ``make formal``, which took 75 s in all for the first four jobs. The four newer jobs were timed in a run on a machine shared with simulation builds, in which ``fv_credit`` took 6.5 minutes and all eight jobs 17 minutes, so their times are upper bounds. The jobs are independent, and ``make -j formal`` runs them side by side.
 
-The same properties are written again as concurrent assertions in checker modules (``fv_*_sva.sv``) that are bound into the unit testbenches. The checkers keep the models of the harnesses and take their free choices from a fixed pseudo-random sequence.
+The properties are written again as concurrent assertions in checker modules (``fv_*_sva.sv``) that are bound into the unit testbenches. The checkers keep the models of the harnesses and take their free choices from a fixed pseudo-random sequence. They leave out ``a_no_grant_in_reset``, ``a_one_strobe``, ``a_write_complete``, ``a_busy_until_done``, both ``a_quiet_reset`` and ``a_off_no_update``, and the credit checker holds only the properties of one instance, as described below.
 
 .. list-table::
    :header-rows: 1

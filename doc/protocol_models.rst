@@ -1,7 +1,7 @@
 Protocol models
 ===============
 
-Two Murphi models check the link credit protocol and the sequence rule of the instrument access engine at the smallest sizes at which their messages collide. Both are written from the interface specification and the "Credits and resync" section of the architecture, not from the RTL. ``make model`` builds them with Rumur, compiles the verifiers with ``-O2 -mcx16`` and runs each under a 300 s limit in ``build/model/``. The target fails on any violated property, error or time-out.
+Two Murphi models check the link credit protocol and the sequence rule of the instrument access engine at the smallest sizes at which their messages collide. Both are written from the interface specification (Credit flow control, Resync and Sequence numbers), not from the RTL. ``make model`` builds them with Rumur, compiles the verifiers with ``-O2 -mcx16`` and runs each under a 300 s limit in ``build/model/``. The target fails on any violated property, error or time-out.
 
 Credit and resync model
 -----------------------
@@ -112,19 +112,19 @@ Counterexamples
 
 C1. The resync id toggles only on a retry. Seen with the id kept for a fresh resync and for the first marker after DOWN. The sender sends RESYNC(1) and then a header and trailer (n = 2, C = 0). Its receive wire drops to DOWN, so the marker is given up and C = 0. On relock it sends RESYNC(1) again with n = 0. The RACK(1, free) answering the first marker arrives and is taken for the second, so C = free while the two flits are still in flight or in the buffer, and C + I + O exceeds the depth. The fix is the id decision above.
 
-Directed test: the tester receives a RESYNC(id) from the hub and lets the hub send one packet of two flits without reading the buffer and without returning tokens. The tester then holds its send wire low for 300 cycles (the hub send side drops to DOWN) and drives IDLE again. It answers the first marker with RACK(id, 4) only after the hub has sent its next marker. Expected: the next marker carries the other id, the hub ignores RACK(id, 4), takes C from the RACK answering its new marker, and never has more flits in flight and in the tester buffer than 4. LINK_STATUS shows up credits equal to 4 minus the flits the tester holds.
+Directed test ``link_model_c1``: port B holds its buffer, and its RACK to the marker after the 16th packet is replaced by IDLE. After the 17th packet the wire from B to A is cut until A's send side is DOWN, then restored. A's training marker must carry the other id. A late RACK(old id, 4) is then placed on the wire after the new marker, and once the link is UP again A must hold 0 credits while B holds four flits.
 
 C2. Same-cycle marker and read. Seen when O is taken after a slot read in the marker cycle and the token for that slot stays owed. With one flit in the buffer, the read and the marker decode in one cycle give RACK(id, 4) and one TOKEN, so C ends one above the free slots.
 
-Directed test: the tester leaves one entry waiting in the hub receive buffer (the engine held busy by a queued response) and sends RESYNC(id) so that the entry is read in the cycle the marker is decoded, sweeping the RESYNC start over the 16 cycles around the read. Expected in every run: RACK(id, 3) followed by one TOKEN for that slot, or RACK(id, 4) and no TOKEN for it, and the tester credits read 4 once the link is idle.
+Directed test ``link_model_c2``: with port B's buffer held, a forged RREQ makes port A send a marker, and B reads one slot at an offset from 12 cycles before to 12 cycles after the marker reaches it, one offset per step. After each step A must hold three credits with one flit left in B's buffer.
 
 C3. Free taken when the RACK is sent. Seen when U is cleared at decode but free is taken when the RACK leaves. A flit that follows the marker and arrives before the RACK starts is counted in free and in n, so the RACK takes back a credit and one slot stays unused until the next resync. By the same rule a slot read in that window would be counted in free and owed a token as well.
 
-Directed test: the tester holds the RACK back (its send wire busy with TOKEN and IDLE symbols) while the hub sends a RESYNC followed by one flit, so that the flit arrives at the tester before the RACK leaves. Run the same with the hub as receiver, using a tester flit right after its RESYNC. Expected: the RACK carries 4 minus the occupancy at the marker, and the sender credits read 4 once the link is idle.
+Directed test ``link_model_c3``: with port B's buffer held, a forged RREQ makes port A send a marker followed by a packet. B's RACK is replaced by IDLE, and a RACK carrying the free slots at the marker is placed on the wire only after the flit sent after the marker has arrived. A's credits plus the flits held in B must then equal 4.
 
 C4. Retry timeout shorter than the marker round trip. Seen when the retry may fire with the marker or its RACK still on a wire. After two retries the id repeats, and the RACK of the first marker is taken as the answer to the third. This is why the timeout (1,024 cycles) must stay above the marker and RACK round trip, which is under 300 cycles.
 
-Directed test: none in the RTL, because the timeout is a constant. The link test measures the time from a RESYNC leaving to its RACK arriving under full traffic and checks it against 1,024 cycles.
+Directed test: none, because the timeout is a constant, and no test measures the marker and RACK round trip. ``link_perf_fast`` and ``link_perf_slow`` check that the credit round trip of a flit and its TOKEN stays under 512 cycles.
 
 Sequence model
 --------------
@@ -177,12 +177,12 @@ Counterexamples
 
 S1. Reset at the wrap goes unnoticed. Seen with the expected value wrapping from 255 to 0. The tester completes the commands numbered 252 to 255 (0 to 3 in the model) and sends the next with sequence 0. The hub is reset before it arrives, so its expected value is 0, and it executes the command and answers OK. The tester goes on with 1, 2 and so on and never learns that the reset undid every earlier register write. The fix is the wrap decision above.
 
-Directed test: write LINK_CTRL with sequence numbers 0 to 255 (each answered OK), reset the hub alone, then send REG_WRITE with the next sequence number. Expected: SEQ_ERR with detail 0 and SEQ_STATE reading 0 with replay-valid clear, never OK. Then REG_WRITE with sequence 0 executes, and the next command after it uses sequence 1.
+Directed tests: ``unit_engine`` writes up to sequence 255 and checks that the expected value moves to 1, that a retry of 255 gets the cached answer and that 0 then gets SEQ_ERR. ``chain_seq_wrap`` does the same with 260 pipelined writes to hub 1 and ends with a reset of the hub, after which the retry of its last write gets SEQ_ERR with expected 0.
 
 S2. Replay from an empty cache (the case of the design review). Seen without the replay-valid bit. The tester sends a command with sequence 255 (3 in the model), the hub is reset before it arrives, and 255 equals the reset expected value minus one, so the hub answers OK from an empty cache without running it.
 
-Directed test: send REG_WRITE with sequence 255 after 255 executed commands, reset the hub alone before it arrives (or between the command and its retry), then retry it. Expected: SEQ_ERR with detail 0, the register keeps its reset value, and SEQ_STATE reads expected 0 with replay-valid clear.
+Directed test in ``unit_engine``: a write with sequence 255 executes, the hub is reset, and the retry must get SEQ_ERR with detail 0 while the register keeps its reset value. A write with sequence 0 then executes.
 
 S3. Stale retry after a second reset. Allowed, not a fault. The first operation after a reset (sequence 0) is sent twice. The first copy runs and is confirmed, the hub is reset again before the second copy arrives, and the second copy runs again. Its effect was undone by the reset, so running it again restores the state the tester expects, and the next command (sequence 1) then matches.
 
-Directed test: after a hub reset, send REG_WRITE with sequence 0 twice back to back, reset the hub alone between the two, then send REG_WRITE with sequence 1. Expected: both copies of sequence 0 answer OK, the register written by sequence 0 holds its value, and sequence 1 answers OK.
+Directed test: none. ``chain_seq_reset`` sends sequence 0 twice after a reset, without a second reset between the copies.

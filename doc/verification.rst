@@ -5,8 +5,8 @@ Sobral-BISR is verified at three levels: unit testbenches for the hardest
 units, a testbench of two link ports joined by wire models, and a chain of
 three differently sized hubs behind a tester model. Every testbench is
 module-based, self-checking and runs on fixed seeds with assertions on.
-Expected values come from models written from the interface specification
-(``doc/interface.rst``), never from the design. The regression list
+Expected values come from models written from the interface specification,
+never from the design. The regression list
 ``dv/tests/cases/regression.list`` names every test with its file list, top
 module, seed and plus-arguments, and ``make test`` runs it in both simulators.
 ``make coverage`` runs it again in the open simulator to measure line and
@@ -24,17 +24,18 @@ Testbenches
      - stimulus and checks
    * - ``tb_sbr_link_rx``
      - ``sbr_link_rx`` with its synchronizer, Manchester decoder and CRC-16
-     - Own line encoder at -2% and +2% rate offset. A receiver model predicts
-       every push, abort, token return, symbol event, framing error, CRC error
-       and stomped packet. Directed cases for lock and loss of lock, symbols
+     - Own line encoder at the nominal rate and at -2% and +2%. A receiver
+       model predicts every push, abort, token return, symbol event, framing
+       error, CRC error and stomped packet. Directed cases for lock and loss of lock, symbols
        inside flits, violations and parity errors, length above 8, symbols
        after the trailer, stray bits and a full buffer, then a sweep of
        half-bit flips and random noise.
    * - ``tb_rx_fifo``
      - ``sbr_rx_fifo``
-     - Cycle model of the buffer. Fill and retag while full, an abort in the
-       cycle the last entry leaves (pending bad end), an abort together with a
-       push, then random traffic with legal aborts.
+     - Cycle model of the buffer, with every flit written bit by bit into its
+       slot before the push. Fill and retag while full, an abort in the cycle
+       the last entry leaves (pending bad end), an abort together with a push,
+       then random traffic with legal aborts and flits cut short.
    * - ``tb_credit``
      - ``sbr_credit``
      - Cycle model of the receiver and sender halves. Training, token
@@ -54,12 +55,16 @@ Testbenches
        downstream port, full rate, a downstream port mostly DOWN, and resets
        under traffic with a flit offered in the first cycle after each.
    * - ``tb_engine``
-     - ``sbr_iae_cmd``, ``sbr_iae_resp``, ``sbr_regs``, ``sbr_apb``
+     - ``sbr_iae_cmd``, ``sbr_iae_resp``, ``sbr_stage``, ``sbr_iae_shift``,
+       ``sbr_regs``, ``sbr_apb``
      - Register map model from the specification and an engine model of the
        sequence rule. Retries and the response cache, sequence errors, the
-       wrap after 255, lengths, opcodes, addresses, NO_ROUTE, every status
-       bit, the start pulse, resets in mid-packet, and a packet and an APB
-       transfer in the first cycle after reset.
+       wrap after 255 and a reset at 255, lengths, opcodes, addresses,
+       NO_ROUTE, every status bit, the start pulse, resets in mid-packet, and
+       a packet and an APB transfer in the first cycle after reset. The shift
+       commands with every response code, loads held behind a stalled
+       response path, the design review cases DR2 to DR4, R1, R2 and L1, and
+       resets inside a load, a copy and a commit.
    * - ``tb_shift``
      - ``sbr_stage`` and ``sbr_iae_shift``
      - Own segment models and an independent model of the bank bits. Commit
@@ -97,8 +102,9 @@ Testbenches
      - three ``sbr_top`` hubs (HUB_ID 1, 2, 3)
      - Tester model, wire models, APB master per hub, segment models, SRAM
        models with the repair chain, a power controller model per hub, and the
-       reference models ``sbr_model_pkg`` and ``sbr_mem_model_pkg``. Described
-       in ``dv/README.rst``; the tests are listed below.
+       reference models ``sbr_model_pkg`` and ``sbr_mem_model_pkg``. The
+       testbench is described in ``dv/README.rst`` and its tests are listed
+       below.
 
 Reference model
 ---------------
@@ -114,8 +120,8 @@ their own cycle or transaction models, described with each testbench above.
 Link port tests
 ---------------
 
-Each test runs at a clock offset of -2%, 0 or +2% between the two ports, set
-with ``+offset=``.
+Each test runs with a clock offset of -2%, 0 or +2% between the two ports,
+set with ``+offset=`` or, where the list gives none, chosen by the seed.
 
 .. list-table::
    :header-rows: 1
@@ -126,47 +132,52 @@ with ``+offset=``.
    * - ``link_train``
      - both ports train from reset with a marker and a RACK each and hold
        four credits
-   * - ``link_random_slow``, ``_same``, ``_fast``, ``_jitter``
-     - random clean traffic both ways with gaps, random receive backpressure
-       and wire jitter; every packet delivered once, in order, with its outcome
+   * - ``link_random_slow``, ``_same``, ``_fast``
+     - random clean traffic both ways with gaps and random receive
+       backpressure, every packet delivered once and in order with its
+       outcome
+   * - ``link_random_jitter``
+     - the same with jitter on both wires
    * - ``link_resync16``
-     - exactly one marker after every 16th packet, credits back to four at rest
+     - exactly one marker after every 16th packet, and four credits at rest
    * - ``link_frame_flit``, ``_symbol``, ``_length``
-     - a violation inside a payload flit, a code error inside a flit, a header
-       length of 9: framing error, RREQ from the receiver and a resync from
-       both senders, lock kept
+     - a violation inside a payload flit, a code error inside a flit and a
+       header length of 9, each giving a framing error, an RREQ from the
+       receiver and a resync from both senders with lock kept
    * - ``link_token_pre``, ``_mid``, ``_post``
-     - a TOKEN lost before the marker, across it and right after the RACK:
-       the resync restores the credits
+     - a TOKEN lost before the marker, across it and right after the RACK,
+       with the credits restored by the next resync
    * - ``link_lost_marker``, ``link_lost_rack``
-     - the marker or the RACK replaced by IDLE: a new marker with the other id
-       after the time-out
+     - the marker or the RACK replaced by IDLE, followed by a new marker with
+       the other id after the time-out
    * - ``link_stale_rack``
-     - a RACK with the other id, then a stale RACK during the retry, are
+     - a RACK with the other id, and a stale RACK during the retry, both
        ignored
    * - ``link_xoff_boundary``
-     - XOFF while a packet is on the wire: the packet ends without ABORT and
-       no START follows until XON
+     - XOFF while a packet is on the wire, after which the packet ends
+       without ABORT and no START follows until XON
    * - ``link_xon_lost``
-     - XON lost: the lease runs out 1,024 cycles after the last XOFF
+     - a lost XON, with the lease running out 1,024 cycles after the last
+       XOFF
    * - ``link_forged_token``
-     - a forged TOKEN saturates at rest and overfills a held buffer, which is
-       a framing error that the resync recovers
+     - a forged TOKEN that saturates at rest and overfills a held buffer, a
+       framing error that the resync recovers
    * - ``link_lock_loss``
-     - the wire cut past the lock time-out: DOWN, ABORT of the open packet,
-       training again
+     - a wire cut past the lock time-out, giving DOWN, an ABORT of the open
+       packet and training again
    * - ``link_reset_a``, ``_b``, ``_short_a``, ``_short_b``
      - a reset of one end in mid-traffic, long and short, with a flit offered
        in the first cycle after reset
    * - ``link_noise_1`` to ``_3``
-     - half-bit flips at 1e-4 with random traffic, then 16 clean packets:
-       no corrupted packet is delivered good and the credits come back
+     - half-bit flips at 1e-4 with random traffic, then 16 clean packets, with
+       no corrupted packet delivered good and the credits back at rest
    * - ``link_perf_fast``, ``_slow``
-     - credit round trip and busy fraction with back-to-back packets
+     - back-to-back packets, the link busy at least 95% of the time after the
+       first flit lands and the credit round trip under 512 cycles
    * - ``link_model_c1`` to ``_c3``
-     - the counterexamples of the protocol models: a marker given up on DOWN
-       and its late RACK, a slot read in the cycle the marker is decoded, a
-       RACK held back until a flit sent after the marker has arrived
+     - the counterexamples of the protocol models (a marker given up on DOWN
+       and its late RACK, a slot read in the cycles around the marker decode,
+       and a RACK held back until a flit sent after the marker has arrived)
 
 Chain tests
 -----------
@@ -178,37 +189,38 @@ Chain tests
    * - test
      - checks
    * - ``link_train``
-     - every link trains, ``LINK_STATUS``, counters and ``IRQ_STATUS`` stay
-       clean over 4,096 idle cycles, every hub answers PING
+     - every link trains, ``LINK_STATUS``, the counters and ``IRQ_STATUS``
+       stay clean over 4,096 idle cycles, and every hub answers PING
    * - ``ping``
-     - PING to each hub, BAD_LEN for a payload, BAD_OPCODE for undefined
-       opcodes, no sequence change
+     - PING to each hub, BAD_LEN for a payload and BAD_OPCODE for undefined
+       opcodes, with no sequence change
    * - ``reg_read``, ``reg_write``
-     - every register by packet and APB with reset values, access types,
-       BAD_ADDR, write-one-to-clear bits, the stop bits with XOFF and XON
+     - the registers by packet and APB with reset values, access types,
+       BAD_ADDR and write-one-to-clear bits, and the stop bits with XOFF and
+       XON on the wire
    * - ``hop_past_end``
      - hop counts 3 to 15 answered NO_ROUTE by the last hub
    * - ``bad_crc``, ``abort``
-     - bad trailers and ABORT to each hub: no answer, no effect, the counters
-       and the link interrupt
+     - bad trailers and ABORT to each hub, with no answer, no effect, the
+       counters and the link interrupt checked
    * - ``seq_retry``, ``seq_reset``, ``seq_wrap``
-     - the sequence rule: cached answers, SEQ_ERR, a reset between a write
-       and its retry, the wrap after 255
+     - cached answers and SEQ_ERR, a reset between a write and its retry, and
+       the wrap after 255
    * - ``merge``, ``hold``
      - bursts to all hubs with the tester's receive side held and released
    * - ``xoff_tester``, ``xoff_dn``
-     - XOFF from the tester and from hub 0's downstream stop bit, one meeting
-       hub 1 in the middle of an answer
+     - XOFF from the tester and from hub 0's downstream stop bit, one of them
+       meeting hub 1 in the middle of an answer
    * - ``reset_hub0`` to ``reset_hub2``
      - one hub reset alone after a quiet spell between commands, its
        neighbours answering NO_ROUTE for it, and a PING as soon as its
        upstream link is UP again
    * - ``reset_busy_hub1``, ``reset_busy_hub2``
      - hub 1 or hub 2 reset while a write to it (and, for hub 1, a command
-       through it) is on the wires or in its buffer: NO_ROUTE from the hub
-       before it, reset values, the interrupted write's retry answered SEQ_ERR
-       with expected 0, a read as soon as the links are up, and every hub's
-       registers and sequence state equal to the model at the end
+       through it) is on the wires or in its buffer. The hub before it
+       answers NO_ROUTE, the interrupted write's retry gets SEQ_ERR with
+       expected 0, a read is sent as soon as the links are up, and every
+       hub's registers and sequence state equal the model at the end.
    * - ``apb_collide``
      - APB transfers meeting packet accesses on the same register
    * - ``apb_first_cycle``
@@ -216,55 +228,79 @@ Chain tests
    * - ``latency``
      - REG_READ latency through one, two and three hops
    * - ``noise_1`` to ``noise_3``
-     - random traffic with half-bit flips at 1e-4 and retries; registers and
-       ``SEQ_STATE`` equal the model at the end
+     - random traffic with half-bit flips at 1e-4 and retries, with the
+       registers and ``SEQ_STATE`` equal to the model at the end
    * - ``shift_single_hub0`` to ``shift_single_hub2``
-     - load, commit and read back shifts of 1, 31, 32, 33, 255, 256, 257,
-       4,095 and 4,096 bits into segments of every hub; every pin of each
-       commit, the update register and capture data against the model
-   * - ``shift_read_all``, ``shift_alternate``
-     - SHIFT_READ of every chunk; back-to-back commits alternating banks
+     - shifts of 1, 31, 32, 33, 255, 256, 257, 4,095 and 4,096 bits into
+       segments of each hub, loaded, committed and read back, with every pin
+       of each commit, the update register and the capture data checked
+       against the model
+   * - ``shift_read_all``
+     - SHIFT_READ of every chunk after a full and a partial commit
+   * - ``shift_alternate``
+     - commits to every hub alternating between the banks
    * - ``shift_sustained_p2``, ``shift_sustained_m2``
-     - a 4,096-bit shift to hub 2 through three hops with each hop 2% faster
-       or slower than the one above; every command-direction link must be
-       busy at least 95% of the time from the first flit
-   * - ``shift_codes``, ``shift_retry``, ``shift_hop_past_end``
-     - BUSY, ABORTED, NOT_READY, BAD_ADDR, BAD_LEN and NO_POWER; commits
-       retried after a lost answer applied once; shift commands past the last
-       hub answered NO_ROUTE
+     - three 4,096-bit shifts to hub 2, the loads of the next bank streaming
+       while the previous bank shifts out, with each hop 2% faster or slower
+       than the one above. Every command-direction link must be busy at
+       least 95% of the time from the first flit.
+   * - ``shift_codes``
+     - NOT_READY, BAD_ADDR, BAD_LEN, SEQ_ERR, BUSY and NO_POWER from the
+       shift commands of hub 0 (``shift_dr5`` and ``shift_r1`` produce
+       ABORTED)
+   * - ``shift_retry``
+     - a commit whose answer is corrupted on the wire, retried while it runs
+       and after it ends, updates its segment once
+   * - ``shift_hop_past_end``
+     - shift commands past the last hub answered NO_ROUTE, with nothing
+       staged
    * - ``shift_dr2`` to ``shift_dr5``, ``shift_dr5_wake``, ``shift_r1``,
        ``shift_r2``, ``shift_l1``
-     - the design review cases of the same name (see the design review)
+     - the design review cases of the same name
    * - ``shift_reset_hub0`` to ``shift_reset_hub2``
-     - one hub reset in mid-shift, then a shift command as soon as its link
-       is up
+     - one hub reset in mid-shift with no update pulse, a shift command as
+       soon as its links are up, and the interrupted commit retried
    * - ``shift_noise_1`` to ``shift_noise_3``
-     - sustained shifts with half-bit flips at 1e-4 on every wire: no
-       corrupted command executes, update counts equal the model's, credits
-       restored within 16 clean packets
-   * - ``mem_boot_clean``, ``mem_boot_seven``, ``mem_boot_all8``,
-       ``mem_boot_three``
-     - full-size boots of hub 1 with no fault, seven and eight repaired
-       instances against 174,032 cycles, and all three hubs booting together
-   * - ``mem_row_faults``, ``mem_two_rows``, ``mem_spare_fault``,
-       ``mem_checker``
-     - several faults in one row, faults in two rows, a fault in the spare
-       row, the checkerboard background
-   * - ``mem_off_first``, ``mem_off_chain``, ``mem_off_rerun``,
-       ``mem_watchdog``
-     - power-off in the first pass, the chain operation and the re-run, and
-       watchdog expiry, with the 64-cycle stop checked on the pins
+     - three rounds of loads, commits and reads to every hub (4,096 bits to
+       hub 2) with half-bit flips at 1e-4 on every wire and retries. No
+       corrupted command executes, the update counts equal the model's, and
+       the credits are at rest after 16 clean packets.
+   * - ``mem_boot_clean``, ``mem_boot_seven``, ``mem_boot_all8``
+     - full-size boots of hub 1 with no fault and with seven and eight
+       repaired instances, each within 174,032 cycles
+   * - ``mem_boot_three``
+     - all three hubs booting together, hub 1 with mixed faults
+   * - ``mem_row_faults``, ``mem_two_rows``, ``mem_spare_fault``
+     - several faults in one row, faults in two rows, and faults in the spare
+       row
+   * - ``mem_checker``
+     - a coupling fault that only the checkerboard background finds
+   * - ``mem_off_first``, ``mem_off_chain``, ``mem_off_rerun``
+     - power-off in the first pass, in the chain operation and in the re-run,
+       with the 64-cycle stop checked on the pins
+   * - ``mem_watchdog``
+     - watchdog expiry in the first pass, with the test bus quiet after it
    * - ``mem_reload``, ``mem_reload_invalid``, ``mem_reload_chain``,
-       ``mem_chain_broken``, ``mem_reload_after_off``
-     - reloads of a valid record, an invalid entry and a failing chain check,
-       a broken chain in a BIST run, and a reload after a power-off in the
-       re-run
-   * - ``mem_start_bit``, ``mem_record_write``, ``mem_repair_again``
-     - a firmware run with the start bit, record writes while running and
-       while idle, and a second run with the same faults
-   * - ``mem_reset_bist``, ``mem_first_cycle``
-     - a hub reset in mid-BIST, and an APB and a packet access in the first
-       cycle after reset
+       ``mem_reload_after_off``
+     - reloads of a valid record, of invalid entries and with a failing chain
+       check, and a reload after a power-off in the re-run
+   * - ``mem_chain_broken``
+     - a stuck chain return in a BIST run, then the chain mended
+   * - ``mem_start_bit``
+     - the start bit ignored while the domain is off, a firmware run while
+       memory is ready, and no second run after it
+   * - ``mem_record_write``
+     - record writes refused while the sequencer runs and accepted while it
+       is idle and while the domain is off
+   * - ``mem_repair_again``
+     - a second run with the same faults started by the start bit, a new
+       wake with the old repairs still in the latches, and three runs from
+       random latch contents, each repairing the same rows
+   * - ``mem_reset_bist``
+     - a hub reset in mid-BIST with an APB read in the first cycle after it
+   * - ``mem_first_cycle``
+     - a reset with the wake request held through it, an APB read in the
+       first cycle after it and the first packets during the new run
 
 Coverage
 --------
@@ -284,9 +320,9 @@ counted per module, so an arm taken in any instance or any test covers it.
 the report.
 
 The target fails when the line or the branch figure of all RTL files together
-is below 90%, when a test produces no coverage data (a failed assertion or
-``$fatal`` ends the simulator before it writes the file), or when no data is
-produced. A test in ``dv/tests/known_failures.list`` is reported and does not
+is below 90%, when a test fails or produces no coverage data (a failed
+assertion or ``$fatal`` ends the simulator before it writes the file), or
+when no data is produced at all. A test in ``dv/tests/known_failures.list`` is reported and does not
 fail the target.
 
 Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line as the
@@ -297,13 +333,12 @@ exclusion.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below are from ``make coverage`` on the present RTL with the
-unit, checker and link port tests of the regression list, 64 tests in all.
-The chain tests are not included, because the coverage build of ``tb_chain``
-failed in that run on a testbench line that was being changed at the time (a
-``wait`` on a string comparison, whose C++ the open simulator writes with
-unescaped quotes). The run took 36 minutes on a machine shared with other
-builds, most of it in the builds.
+The figures below are from one run of ``make coverage``. The coverage build
+of ``tb_chain`` failed in that run on a ``wait`` on a string comparison, whose
+C++ the open simulator writes with unescaped quotes, so the chain tests wrote
+no data and the target failed. The figures therefore cover the unit, checker
+and link port tests only (64 tests in that run, where the list now holds 72).
+The chain testbench has since been changed to wait on a flag.
 ``sbr_apb.sv``, ``sbr_top.sv`` and ``sbr_pkg.sv`` hold no line or branch
 coverage point.
 
@@ -378,29 +413,19 @@ coverage point.
      - 1505 of 1507 (99.9%)
      - 807 of 815 (99.0%)
 
-Six exclusions apply, each the ``default`` arm of a state ``case`` whose
-named states fill or bound the state register (``sbr_link_rx.sv`` twice,
-``sbr_bist.sv``, ``sbr_iae_shift.sv``, ``sbr_seq.sv``), or the clear arm of
-the error counter function in ``sbr_link_port.sv``, whose count the open
-simulator loses because the arm ends in ``return``. The line numbers of the
-``sbr_link_rx.sv`` and ``sbr_link_port.sv`` exclusions must be checked again
-whenever those files change.
-
-Every cover point of the new units is reached at unit level, as the table of
-cover points shows. The points bound into ``sbr_top`` need the chain tests
-and were not measured in this run. The coverage build of ``tb_chain`` alone
-takes about 7 minutes, and ``chain_shift_codes`` runs for 86 s with coverage
-on.
+Six exclusions are listed. Five are the ``default`` arm of a state ``case``
+whose named states fill or bound the state register (``sbr_link_rx.sv``
+twice, ``sbr_bist.sv``, ``sbr_iae_shift.sv`` and ``sbr_seq.sv``). The sixth is
+the clear arm of the error counter function in ``sbr_link_port.sv``, whose
+count the open simulator loses because the arm ends in ``return``. Exclusions
+name line numbers, so they must be checked again whenever their file changes.
 
 The unit and link port tests alone exceed the 90% target for lines and
 branches, so the chain tests add cover points of the whole hub rather than
-line or branch coverage. ``COVERAGE_SKIP`` in ``dv/coverage.mk`` names tests
-that the coverage run leaves out, each with its reason in a comment, and the
-report lists them. It is empty. Once a complete run shows which tests are
-the only ones to reach a cover point, the longest chain tests that reach
-none alone (the noise, sustained-shift and eight-instance boot tests are the
-first candidates) can be skipped to keep the coverage run inside the CI
-time.
+line or branch coverage. The points bound into ``sbr_top`` need the chain
+tests and were not measured in the run above. ``COVERAGE_SKIP`` in
+``dv/coverage.mk`` names the tests that the coverage run leaves out, each
+with its reason, and the report lists them. It is empty.
 
 Cover points
 ------------
@@ -408,11 +433,18 @@ Cover points
 The cover points are labelled cover properties in ``dv/cover/sbr_cover.sv``,
 bound into ``sbr_top``, ``sbr_link_rx``, ``sbr_credit``, ``sbr_rx_fifo``,
 ``sbr_iae_cmd``, ``sbr_iae_shift`` and ``sbr_seq`` in every testbench that
-contains them (``COVERAGE_TOPS`` in ``dv/coverage.mk``). Covergroups are not used because the
-open simulator samples every instance of a covergroup from one instance.
-Points that are a single arm of the RTL are read from branch coverage
-instead. The report lists every cover property with its count and the tests
-that reach it.
+contains them (``COVERAGE_TOPS`` in ``dv/coverage.mk``). Covergroups are not
+used because the open simulator samples every instance of a covergroup from
+one instance. Points that are a single arm of the RTL are read from branch
+coverage instead. The report lists every cover property with its count and
+the tests that reach it.
+
+The last column gives the tests that reached each point in the runs made so
+far. For the points of the link and the top level these are the last
+complete coverage run, made before the shift path and the memory side were
+built. For the points of the command engine, the commit engine and the
+sequencer they are the unit-level run above. A row that names another run
+says so.
 
 .. list-table::
    :header-rows: 1
@@ -432,9 +464,9 @@ that reach it.
    * - response BUSY, ABORTED, NOT_READY, NO_POWER, REFUSED
      - ``c_rsp_*``
      - BUSY, NOT_READY and NO_POWER: ``shift_codes``, in a separate run of
-       ``ping``, ``reg_write`` and ``shift_codes`` on the present RTL.
-       ABORTED and REFUSED were not in that run. At unit level
-       ``unit_engine`` reaches every one
+       ``ping``, ``reg_write`` and ``shift_codes``, which has no test that
+       produces ABORTED or REFUSED. At unit level ``unit_engine`` reaches
+       every one
    * - every symbol kind received while locked: IDLE, START, END, ABORT,
        RESYNC with each id, TOKEN, RREQ, XOFF, XON, RACK with each id
      - ``c_sym_*``
@@ -506,15 +538,16 @@ that reach it.
        ``noise_*``, ``link_noise_1``. Boundary symbol, START or END inside a
        flit or packet: ``link_noise_2`` only. Length above 8:
        ``link_frame_length``. Buffer full: ``link_forged_token``. A symbol
-       other than END after the trailer, and END outside a packet: not
-       reached while ``unit_link_rx`` fails
+       other than END after the trailer, and END outside a packet:
+       ``unit_link_rx`` only
    * - each hub reset alone with a flit moved through it in the 512 cycles
        before
      - ``c_reset_busy_hub1`` to ``_hub3`` (by HUB_ID)
      - hub 0: ``reset_hub0``, ``seq_reset``, ``apb_first_cycle``,
-       ``noise_2``. Hub 1: ``noise_3`` only. Hub 2: not reached, because
-       ``reset_hub1`` and ``reset_hub2`` reset their hub after 512 cycles
-       without a flit through it
+       ``noise_2``. Hub 1: ``noise_3``, and ``reset_busy_hub1`` in a separate
+       run of the two busy reset tests. Hub 2: ``reset_busy_hub2`` in that
+       run. ``reset_hub1`` and ``reset_hub2`` reach neither, because they
+       reset their hub after 512 cycles without a flit through it
    * - APB access in the first cycle after each hub's reset
      - ``c_first_access_hub1`` to ``_hub3`` (by HUB_ID)
      - ``apb_first_cycle``
