@@ -19,7 +19,6 @@ module sbr_link_port
 );
 
   localparam int unsigned FLIT_INDEX_W = $clog2(FLIT_W);
-  localparam int unsigned FLIT_CYCLES = FLIT_BITS * CYCLES_PER_BIT;
 
   // receive path
   logic                              bit_write;
@@ -192,13 +191,6 @@ module sbr_link_port
 
   a_tx_up_needs_lock :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_state.tx_up |-> $past(locked));
-
-  // While DOWN, offered flits are discarded at once, and a flit whose bits
-  // are on the wire after its last bit. The reset term covers the release
-  // edge, where the sampled ready is still held low.
-  a_down_discards :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rst_n && i_tx_valid && !up |-> ##[0:FLIT_CYCLES] o_tx_ready);
 `endif
 
 endmodule

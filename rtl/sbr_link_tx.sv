@@ -234,6 +234,14 @@ module sbr_link_tx
   a_ready_needs_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> i_valid);
 
+  // While DOWN, offered flits are discarded at once, and a flit whose bits are
+  // on the wire after its last bit, which inserted symbols can push past a
+  // flit time. The reset term covers the release edge, where the sampled
+  // ready is still held low.
+  a_down_discards :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && i_valid && !i_up && !held |-> o_ready);
+
   // boundary work only between flits
   a_marker_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -28,7 +28,8 @@ task automatic configure_test();
     check_resync16 = 1'b1;
     set_ready(READY_RANDOM, 0.8);
     watchdog_cycles = 1_500_000;
-  end else if (test_starts("link_lock_loss") || test_starts("link_reset")) begin
+  end else if (test_starts("link_lock_loss") || test_starts("link_reset") ||
+               test_starts("link_down_held")) begin
     clean_mode = 1'b0;
     set_ready(READY_RANDOM, 0.8);
     watchdog_cycles = 1_000_000;
@@ -58,6 +59,7 @@ task automatic run_test();
   else if (is_test("link_xoff_boundary")) test_xoff_boundary();
   else if (is_test("link_forged_token")) test_forged_token();
   else if (is_test("link_lock_loss")) test_lock_loss();
+  else if (is_test("link_down_held")) test_down_held();
   else if (is_test("link_reset_a")) test_reset(0, 400);
   else if (is_test("link_reset_b")) test_reset(1, 400);
   else if (is_test("link_reset_short_a")) test_reset(0, 20);
@@ -258,7 +260,10 @@ task automatic test_token_loss(int when);
     while (wire_packets_ended[0] < RESYNC_PACKETS) cycles(1);
     end_t = last_flit_end_t[0] + 64.0 * period[0];
     decode_t = end_t + wire_delay_ns + 64.0 * period[0] + 10.0 * period[1];
-    read_t = (when == 1) ? decode_t - 40.0 * period[1] : decode_t + 40.0 * period[1];
+    // A TOKEN waits up to one symbol time behind the IDLE on the wire, and one
+    // still owed at the decode is dropped, so the crossing read comes more than
+    // a symbol time ahead of the decode.
+    read_t = (when == 1) ? decode_t - 100.0 * period[1] : decode_t + 40.0 * period[1];
   end
   arm_symbol(1, ARM_REPLACE, SYM_TOKEN, SYM_IDLE, 0, 0, read_t);
   read_at(1, read_t - $realtime);
@@ -272,6 +277,12 @@ task automatic test_token_loss(int when);
     deficit[0] = 1;
   end
   cycles(3000);
+  if (when == 1) begin
+    if (racks[1] == racks_before || arm_hit_start_t[1] >= last_rack_end_t[1] - 64.0 * period[1])
+      fail("the lost TOKEN did not leave ahead of the RACK");
+    if (arm_hit_start_t[1] + wire_delay_ns + 64.0 * period[1] <= last_marker_start_t[0])
+      fail("the lost TOKEN arrived before the marker left");
+  end
   if (when == 2) begin
     // the lost credit stays lost until the next resync
     ready_mode[1] = READY_ALWAYS;
@@ -500,6 +511,41 @@ task automatic test_lock_loss();
   final_checks(-1, -1);
   $display("delivered after the cut: %0d and %0d good packets", delivered_good[0],
            delivered_good[1]);
+endtask
+
+// B loses lock while it sends a flit and reads four flits of A at that moment,
+// so four TOKENs go into the rest of that flit
+task automatic test_down_held();
+  int count;
+  wait_up(6000, "training");
+  ready_mode[1] = READY_HOLD;
+  for (int round = 0; round < 8; round++) begin
+    gen_packet(0, BUF_DEPTH - 2, END_GOOD, 0);
+    count = 0;
+    while (wire_packets_ended[0] < round + 1 && count < 20_000) begin
+      cycles(1);
+      count++;
+    end
+    gen_packet(1, MAX_PAYLOAD, END_GOOD, 0);
+    count = 0;
+    while (!(lp_in_packet[1] && lp_index[1] == 0 && lp_bits[1] == 1) && count < 20_000) begin
+      cycles(1);
+      count++;
+    end
+    repeat (32 * round) @(posedge clk[1]);
+    wire_cut(0, 1'b1);
+    count = 0;
+    while (state[1].rx_locked && count < 1000) begin
+      @(posedge clk[1]);
+      count++;
+    end
+    if (state[1].rx_locked) fail("B stayed locked on a cut wire");
+    read_budget[1] = BUF_DEPTH;
+    cycles(600);
+    wire_cut(0, 1'b0);
+    wait_up(8000, "retraining");
+  end
+  final_checks(-1, -1);
 endtask
 
 // reset of one end in mid-traffic, with a flit offered in the first cycle after reset
