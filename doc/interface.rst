@@ -381,7 +381,9 @@ no unread entry, a one-entry pending flag supplies the bad end as the next
 entry read. If the header has not entered the buffer, the broken packet leaves
 no trace and no earlier packet is affected. A packet is complete when its
 trailer has been checked, so an error between the trailer and END affects no
-packet. ABORT outside a packet is ignored and ABORT is never a framing error.
+packet. ABORT outside a packet is ignored. ABORT between a trailer and END
+breaks the rule on what may follow a trailer, so it is a framing error there
+and nowhere else.
 
 A flit that finds the buffer full is dropped. That needs a corrupted symbol
 that still decodes, such as a forged TOKEN, so it never appears in a clean
@@ -475,7 +477,8 @@ receive side is DOWN, and then its credit counter is zero. While DOWN it sends
 IDLE and, once its receive side is locked, a resync marker every 1,024 cycles
 until a RACK with the current id makes it UP with
 ``C = free``. A packet in progress when the send side goes DOWN ends with ABORT
-at the next flit boundary. While the send side is DOWN, the port accepts and
+at the next flit boundary, or with END when the flit on the wire is its
+trailer, because the packet is then complete. While the send side is DOWN, the port accepts and
 discards the flits offered to it for sending. A tied-off downstream port
 therefore never comes up, and its send side stays DOWN.
 
