@@ -57,8 +57,8 @@ module sbr_iae_shift
   logic   [     FLIT_W-1:0] scan_r;
   logic   [     FLIT_W-1:0] scan_shifted;
 
-  logic                     load;
-  logic                     load_last;
+  logic                     advance;
+  logic                     advance_last;
   logic                     shifting;
   logic                     read_first;
   logic                     read_ahead;
@@ -69,9 +69,9 @@ module sbr_iae_shift
   logic   [     FLIT_W-1:0] scan_rotated;
 
   // index_r is the bank bit that shifts in the next cycle
-  assign load = (state_r == ST_SELECT && !capture_r) || state_r == ST_CAPTURE
+  assign advance = (state_r == ST_SELECT && !capture_r) || state_r == ST_CAPTURE
       || state_r == ST_SHIFT;
-  assign load_last = (index_r == last_r);
+  assign advance_last = (index_r == last_r);
   assign shifting = (state_r == ST_SHIFT) || (state_r == ST_LAST);
 
   // next state
@@ -83,8 +83,8 @@ module sbr_iae_shift
       end
       ST_READ: state_nxt = ST_SELECT;
       ST_SELECT, ST_CAPTURE, ST_SHIFT: begin
-        if (!load) state_nxt = ST_CAPTURE;
-        else state_nxt = load_last ? ST_LAST : ST_SHIFT;
+        if (!advance) state_nxt = ST_CAPTURE;
+        else state_nxt = advance_last ? ST_LAST : ST_SHIFT;
       end
       ST_LAST: state_nxt = ST_UPDATE;
       ST_UPDATE: state_nxt = ST_DONE;
@@ -112,7 +112,7 @@ module sbr_iae_shift
         seg_r     <= SEG_W'(i_start_seg);
         last_r    <= INDEX_W'(i_start_length - 1'b1);
         index_r   <= '0;
-      end else if (load) begin
+      end else if (advance) begin
         index_r <= index_r + 1'b1;
       end
     end
@@ -134,7 +134,7 @@ module sbr_iae_shift
   // staging ram: word 0 first, each next word in the cycle before the last
   // shift of the word ahead of it, which is written back in that last shift
   assign read_first  = (state_r == ST_READ);
-  assign read_ahead  = load && index_r[BIT_W-1:0] == READ_AHEAD_BIT && !load_last;
+  assign read_ahead  = advance && index_r[BIT_W-1:0] == READ_AHEAD_BIT && !advance_last;
   assign write_back  = (state_r == ST_SHIFT) && index_r[BIT_W-1:0] == WRITE_BACK_BIT;
   assign write_final = (state_r == ST_UPDATE);
 

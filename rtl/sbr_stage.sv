@@ -59,7 +59,6 @@ module sbr_stage
       end
     end
 
-    // the response builder never writes, so its data input is not muxed
     assign ram_wdata = shift_hit[bank] ? i_shift_wdata : i_cmd_wdata;
 
     sbr_ram_sp #(

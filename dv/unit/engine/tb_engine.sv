@@ -521,9 +521,10 @@ module tb_engine
       acc.result = mapped ? RES_OK : RES_BAD_ADDR;
       acc.rdata  = mapped ? value : '0;
     end else if (!writable) acc.result = RES_BAD_ADDR;
-    // boot control, march program and record are frozen while the sequencer runs
+    // boot control, march program and record are frozen while the sequencer runs, and
+    // the record also in the cycle the sequencer writes it
     else if ((addr >= 'h030 || addr == 'h010 || addr == 'h012 || (addr >= 'h018 && addr <= 'h01f))
-             && (seq_running || record_load))
+             && seq_running || (addr >= 'h030 && record_load))
       acc.result = RES_REFUSED;
     else acc.result = RES_OK;
     return acc;
@@ -667,6 +668,7 @@ module tb_engine
     bit no_route;
     bit lone;
     bit head_busy;
+    int unsigned end_cycle;
   } command_t;
 
   typedef struct {
@@ -694,6 +696,7 @@ module tb_engine
     logic [SHIFT_LEN_W-1:0] length;
     logic capture;
     logic [SEG_LEN-1:0] prior;
+    bit aborted;
   } start_t;
 
   typedef struct {
@@ -730,6 +733,15 @@ module tb_engine
   int unsigned commits_ok = 0;
   int unsigned busy_answers = 0;
 
+  // aborts seen on the segment side, applied to the bank flags in command order
+  typedef struct {
+    int unsigned cycle;
+    bit bank;
+  } abort_t;
+
+  abort_t abort_q[$];
+  int unsigned aborts = 0;
+
   function automatic void shift_reset();
     for (int b = 0; b < NUM_BANKS; b++) begin
       m_valid[b] = '0;
@@ -743,14 +755,19 @@ module tb_engine
     update_expected_q.delete();
     judge_q.delete();
     judge_open = 0;
+    abort_q.delete();
   endfunction
 
   // a commit stopped by the sequencer: no done, so the valid bits stay clear
-  function automatic void shift_abort(bit bank);
+  function automatic void shift_abort_flags(bit bank);
     m_valid[bank] = '0;
     m_captured[bank] = 0;
     m_aborted[bank] = 1;
     for (int w = 0; w < BANK_WORDS; w++) m_known[bank][w] = 0;
+  endfunction
+
+  function automatic void shift_abort(bit bank);
+    shift_abort_flags(bank);
     update_expected_q.delete();
     update_seen_q.delete();
   endfunction
@@ -798,10 +815,21 @@ module tb_engine
       st.bank = commit_bank;
       st.length = commit_length;
       st.capture = commit_capture;
+      st.aborted = 0;
       if (commit_seg >= NUM_SEGS) fail("commit started on a segment out of range");
       else st.prior = commit_capture ? seg_capture_value[commit_seg] : seg_reg[commit_seg];
       start_q.push_back(st);
       starts++;
+    end
+  end
+
+  // an abort takes back the update of its commit, whether or not its response was checked
+  always @(posedge clk) begin
+    if (rst_n && commit_abort) begin
+      aborts++;
+      abort_q.push_back('{cycle: cycle, bank: commit_active_bank});
+      if (start_q.size() > 0) start_q[start_q.size()-1].aborted = 1;
+      else if (update_expected_q.size() > 0) void'(update_expected_q.pop_back());
     end
   end
 
@@ -865,10 +893,10 @@ module tb_engine
       after[SEG_LEN-length+k] = m_data[bank][k/32][k%32];
     end
     for (int k = 0; k < length; k++) m_data[bank][k/32][k%32] = st.prior[k];
-    if (known) begin
+    if (known && !st.aborted) begin
       update_expected_q.push_back('{seg: seg, value: after});
       match_updates();
-    end else begin
+    end else if (!st.aborted) begin
       update_seen_q.delete();
     end
     m_valid[bank] = '0;
@@ -1061,6 +1089,8 @@ module tb_engine
           "%0t: predict %08h nr %0b body %0d got %08h", $time, c.hdr, c.no_route, c.body, g.hdr
       );
     got_code = rsp_code_e'(g.hdr.code);
+    while (abort_q.size() > 0 && abort_q[0].cycle < c.end_cycle)
+      shift_abort_flags(abort_q.pop_front().bank);
     r = predict(c);
     if (r.hdr.code == RSP_BUSY) busy_answers++;
     if (trace)
@@ -1124,11 +1154,17 @@ module tb_engine
   int unsigned cmd_gap_max = 0;
   int unsigned rsp_ready_pct = 100;
   bit hw_noise = 0;
+  bit stop_noise = 0;
   bit stop_traffic = 0;
 
   always @(posedge clk) begin
     if (!rst_n) rsp_ready <= 1'b1;
     else rsp_ready <= ($urandom_range(99) < rsp_ready_pct);
+  end
+
+  // sequencer stops at random, a one-cycle pulse as the sequencer gives it
+  always @(negedge clk) begin
+    if (stop_noise) stop = rst_n && $urandom_range(999) < 3;
   end
 
   // hardware inputs
@@ -1190,7 +1226,10 @@ module tb_engine
         if (done.flit.kind == KIND_HEAD)
           head_busy_now = commit_busy && commit_active_bank == done.flit.data[ARG_BANK_BIT];
         done.command.head_busy = head_busy_now;
-        if (done.last) cmd_q.push_back(done.command);
+        if (done.last) begin
+          done.command.end_cycle = cycle;
+          cmd_q.push_back(done.command);
+        end
       end
       if (tx_q.size() > 0 && gap_left == 0) begin
         cmd_flit <= tx_q[0].flit;
@@ -2079,11 +2118,73 @@ module tb_engine
     commit_idle();
   endtask
 
+  // the chunk a length first covers, commits of the two banks back to back, and
+  // stops in the first and in the last cycle of a commit
+  task automatic test_shift_corners();
+    int unsigned seen_starts;
+    pwr_good <= 1'b1;
+
+    load_chunks(0, CHUNKS_PER_BANK - 1);
+    shift_commit(0, 5, 3841);
+    drain();
+    expect_last(RSP_NOT_READY);
+    shift_commit(0, 5, 3840, 1);
+    drain();
+    expect_last(RSP_OK);
+    load_chunks(1, CHUNKS_PER_BANK);
+    commit_idle();
+    seen_starts = starts;
+    shift_commit(1, 6, MAX_SHIFT_BITS);
+    drain();
+    expect_last(RSP_OK);
+    shift_commit(1, 6, MAX_SHIFT_BITS, 0, -1);
+    drain();
+    expect_last(RSP_OK);
+    shift_read(0, 14);
+    drain();
+    expect_last(RSP_OK);
+    shift_read(0, 15);
+    drain();
+    expect_last(RSP_NOT_READY);
+    commit_idle();
+    if (starts != seen_starts + 1) fail("a retried commit started the engine again");
+
+    // stop in the cycle the commit engine starts
+    load_chunks(0, 1);
+    shift_commit(0, 7, 1, 1);
+    while (!commit_start) @(negedge clk);
+    stop = 1'b1;
+    @(negedge clk);
+    stop = 1'b0;
+    drain();
+    commit_idle();
+    shift_abort(0);
+    shift_read(0, 0);
+    drain();
+    expect_last(RSP_ABORTED);
+
+    // stop in the done cycle
+    load_chunks(0, 1);
+    shift_commit(0, 7, 1, 1);
+    while (!commit_done) @(negedge clk);
+    stop = 1'b1;
+    @(negedge clk);
+    stop = 1'b0;
+    drain();
+    shift_read(0, 0);
+    drain();
+    expect_last(RSP_OK);
+    shift_read(1, 15);
+    drain();
+    expect_last(RSP_OK);
+  endtask
+
   int unsigned sent = 0;
 
   task automatic test_random();
     command_t c;
     hw_noise = 1;
+    stop_noise = 1;
     stop_traffic = 0;
     fork
       apb_background();
@@ -2108,6 +2209,9 @@ module tb_engine
       end
     join
     hw_noise = 0;
+    stop_noise = 0;
+    @(negedge clk);
+    stop = 1'b0;
     hw_idle();
     drain();
   endtask
@@ -2180,6 +2284,8 @@ module tb_engine
     test_shift_reset();
     progress("shift first cycle");
     test_shift_first_cycle();
+    progress("shift corners");
+    test_shift_corners();
 
     progress("random");
     test_random();
@@ -2196,8 +2302,8 @@ module tb_engine
 
     $display("responses %0d, dropped %0d, apb grants %0d, collisions %0d, w1c hits %0d", responses,
              dropped, apb_grants, collisions, w1c_event_hits);
-    $display("commits %0d, segment updates checked %0d, BUSY answers %0d", commits_ok,
-             updates_checked, busy_answers);
+    $display("commits %0d, aborted %0d, segment updates checked %0d, BUSY answers %0d", commits_ok,
+             aborts, updates_checked, busy_answers);
     for (int i = 0; i < 16; i++)
     if (code_count[i] != 0) $display("  code %0d: %0d", i, code_count[i]);
     $display("PASS tb_engine");
