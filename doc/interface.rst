@@ -628,8 +628,8 @@ executes, no number counts as a retry, so a retry that crosses a reset of the
 hub gets SEQ_ERR with expected value 0 and never a cached answer.
 
 A command rejected with SEQ_ERR or BUSY does not advance the sequence. A
-command answered with BAD_ADDR, REFUSED, NOT_READY or NO_POWER after passing the
-sequence check has been executed: the sequence advances and that response is
+command answered with BAD_ADDR, BAD_LEN, REFUSED, NOT_READY or NO_POWER after
+passing the sequence check has been executed: the sequence advances and that response is
 cached. Idempotent commands (PING, REG_READ, SHIFT_LOAD, SHIFT_READ) carry a
 number that is echoed and not checked.
 
