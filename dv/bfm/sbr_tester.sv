@@ -908,4 +908,9 @@ module sbr_tester #(
     return buf_data.size();
   endfunction
 
+  // a packet whose header is stored and whose trailer has not arrived
+  function automatic bit header_in_progress();
+    return rx_state == RX_IN && rx_head_stored;
+  endfunction
+
 endmodule

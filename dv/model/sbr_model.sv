@@ -619,21 +619,27 @@ package sbr_model_pkg;
   // commit 0 predicts without changing any state
   function automatic void model_command(word_t cmd[$], bit commit, output int unsigned hub,
                                         output word_t rsp[$]);
+    int unsigned hop_in;
+    bit no_route;
+    rsp = {};
+    model_route(hdr_hop(cmd[0]), hub, no_route, hop_in);
+    if (no_route) begin
+      rsp.push_back(rsp_header(cfg_hub_id[hub], RSP_NO_ROUTE, 0, hdr_seq(cmd[0]), hop_in));
+      return;
+    end
+    model_command_at(hub, cmd, commit, rsp);
+  endfunction
+
+  // the same for the hub that consumes the packet, whatever the links
+  function automatic void model_command_at(int unsigned hub, word_t cmd[$], bit commit,
+                                           output word_t rsp[$]);
     word_t header = cmd[0];
     int unsigned opcode = hdr_opcode(header);
     int unsigned length = hdr_length(header);
     int unsigned seq = hdr_seq(header);
-    int unsigned hop_in;
     int unsigned code;
-    bit no_route;
     word_t payload[$];
     rsp = {};
-    model_route(hdr_hop(header), hub, no_route, hop_in);
-
-    if (no_route) begin
-      rsp.push_back(rsp_header(cfg_hub_id[hub], RSP_NO_ROUTE, 0, seq, hop_in));
-      return;
-    end
     if (!is_defined_opcode(opcode)) begin
       rsp.push_back(rsp_header(cfg_hub_id[hub], RSP_BAD_OPCODE, 0, seq, 0));
       return;

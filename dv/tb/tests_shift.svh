@@ -176,8 +176,7 @@ function automatic void seg_watch(int unsigned h, logic rst_n, int unsigned age)
     // under noise the model takes a commit once, when its segment starts moving
     if (!commit_busy[h] && noise_armed[h] && !noise_executed[h]) begin
       word_t rsp[$];
-      int unsigned hub;
-      model_command(noise_commit[h], 1'b1, hub, rsp);
+      model_command_at(h, noise_commit[h], 1'b1, rsp);
       noise_executed[h] = 1'b1;
     end
     if (!commit_busy[h]) begin
@@ -1095,6 +1094,534 @@ task automatic test_shift_noise(int unsigned seed);
   shift_wrap_up("noise");
 endtask
 
+// random traffic on the command path, one command in flight per hub and one past the last hub
+
+localparam int unsigned RANDOM_SLOTS = NUM_HUBS + 1;
+localparam int unsigned RANDOM_COMMANDS = 240;
+localparam int unsigned RANDOM_RSP_TIMEOUT = 60_000;
+localparam int unsigned RANDOM_SETTLE_CYCLES = 20_000;
+
+// how an answer was accepted
+localparam int unsigned MATCH_NONE = 0;
+localparam int unsigned MATCH_MODEL = 1;
+localparam int unsigned MATCH_BUSY = 2;
+localparam int unsigned MATCH_BEFORE_RESET = 3;
+localparam int unsigned MATCH_NO_ROUTE = 4;
+
+word_t random_cmd[RANDOM_SLOTS][$];
+bit random_open[RANDOM_SLOTS] = '{default: 1'b0};
+bit random_resend[RANDOM_SLOTS] = '{default: 1'b0};
+bit random_saw_busy[RANDOM_SLOTS] = '{default: 1'b0};
+bit random_uncertain[RANDOM_SLOTS] = '{default: 1'b0};
+word_t random_before_reset[RANDOM_SLOTS][$];
+logic [31:0] random_before_mask[RANDOM_SLOTS];
+longint unsigned random_sent[RANDOM_SLOTS];
+int unsigned random_reset_hub = NUM_HUBS;
+int unsigned random_matches[5] = '{default: 0};
+int unsigned random_codes[16] = '{default: 0};
+int unsigned random_lost = 0;
+int unsigned random_other_bad = 0;
+int unsigned random_resent = 0;
+int unsigned random_xoffs = 0;
+bit random_trace = 1'b0;
+
+initial random_trace = $test$plusargs("random_trace");
+
+// a half-bit flip on the answer wire once the tester holds the header of a packet
+bit lose_request = 1'b0;
+int unsigned lose_flips = 0;
+
+initial begin
+  forever begin
+    wait (lose_request);
+    lose_one_answer();
+    lose_request = 1'b0;
+  end
+end
+
+task automatic lose_one_answer();
+  int unsigned waited = 0;
+  while (!tester.header_in_progress() && waited < RANDOM_RSP_TIMEOUT) begin
+    @(posedge clk_ref);
+    waited++;
+  end
+  if (!tester.header_in_progress()) return;
+  wire_0t.flip_for_ns(4.0 * hub_period_ns[0]);
+  lose_flips++;
+endtask
+
+function automatic int unsigned random_target(int unsigned t);
+  return (t < NUM_HUBS) ? t : NUM_HUBS;
+endfunction
+
+function automatic bit random_seq_free(int unsigned seq);
+  for (int t = 0; t < RANDOM_SLOTS; t++) begin
+    if (random_open[t] && hdr_seq(random_cmd[t][0]) == seq) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+function automatic int unsigned random_free_seq();
+  int unsigned seq;
+  do seq = $urandom_range(255); while (!random_seq_free(seq));
+  return seq;
+endfunction
+
+function automatic int unsigned valid_prefix(int unsigned h, int unsigned bank);
+  int unsigned n = 0;
+  while (n < CHUNKS_PER_BANK && bank_valid[h][bank][n]) n++;
+  return n;
+endfunction
+
+// the answer depends on whether the running commit has ended when the header is decoded
+function automatic bit busy_dependent(int unsigned h, word_t cmd[$]);
+  int unsigned opcode = hdr_opcode(cmd[0]);
+  int unsigned arg = hdr_arg(cmd[0]);
+  if (h >= NUM_HUBS || !commit_busy[h] || hdr_length(cmd[0]) != expected_length(opcode))
+    return 1'b0;
+  if (opcode == OP_SHIFT_COMMIT) return seq_t'(hdr_seq(cmd[0])) == seq_expected[h];
+  if (opcode == OP_SHIFT_LOAD || opcode == OP_SHIFT_READ)
+    return arg[ARG_BANK_BIT] == commit_bank[h];
+  return 1'b0;
+endfunction
+
+function automatic int unsigned random_read_addr(int unsigned h);
+  case ($urandom_range(9))
+    0: return REG_ID;
+    1: return REG_PARAM;
+    2: return REG_SEQ_STATE;
+    3: return REG_IRQ_ENABLE;
+    4: return REG_BOOT_CTRL;
+    5: return REG_MARCH_LEN;
+    6: return REG_MARCH_ELEM0 + $urandom_range(7);
+    7: return REG_RECORD0 + $urandom_range(cfg_num_mems[h] - 1);
+    8: return REG_IRQ_STATUS;
+    default: return 10'h3f0;
+  endcase
+endfunction
+
+function automatic int unsigned random_write_addr(int unsigned h);
+  case ($urandom_range(9))
+    0, 1: return REG_IRQ_ENABLE;
+    2: return REG_MARCH_LEN;
+    3: return REG_BOOT_CTRL;
+    4: return REG_IRQ_STATUS;
+    5: return REG_RECORD0 + $urandom_range(cfg_num_mems[h] - 1);
+    6: return REG_ID;
+    7: return 10'h3f0;
+    default: return REG_MARCH_ELEM0 + $urandom_range(7);
+  endcase
+endfunction
+
+// mostly the expected number, sometimes the last executed one or a wrong one
+function automatic int unsigned random_state_seq(int unsigned h);
+  int unsigned pick = $urandom_range(99);
+  if (pick < 6 && seq_replay_valid[h]) return seq_last[h];
+  if (pick < 10) return seq_t'(seq_expected[h] + 8'd3);
+  return seq_expected[h];
+endfunction
+
+function automatic void random_new(int unsigned t);
+  word_t data[$];
+  int unsigned pick = $urandom_range(99);
+  int unsigned bank = $urandom_range(1);
+  int unsigned seq;
+  if (t == NUM_HUBS) begin
+    int unsigned opcode = $urandom_range(6);
+    data = {};
+    for (int w = 0; w < expected_length(opcode); w++) data.push_back($urandom);
+    build_cmd(random_cmd[t], $urandom_range(NUM_HUBS, 15), opcode, random_free_seq(),
+              $urandom_range(4095), data);
+    return;
+  end
+  if (pick >= 24 && pick < 38) begin
+    // register write
+    int unsigned addr = random_write_addr(t);
+    logic [31:0] value = $urandom;
+    if (addr == REG_BOOT_CTRL) value[BOOT_START_BIT] = 1'b0;
+    seq = random_state_seq(t);
+    if (random_seq_free(seq)) write_cmd(random_cmd[t], t, addr, value, seq);
+    else ping_cmd(random_cmd[t], t, random_free_seq());
+  end else if (pick >= 38 && pick < 63) begin
+    // load, mostly the first chunk still missing
+    int unsigned chunk = valid_prefix(t, bank);
+    if (chunk >= CHUNKS_PER_BANK || $urandom_range(9) < 4) chunk = $urandom_range(15);
+    random_words(data);
+    load_cmd(random_cmd[t], t, bank, chunk, data, random_free_seq());
+  end else if (pick >= 63 && pick < 83) begin
+    // commit, mostly of a length the bank holds
+    int unsigned prefix;
+    int unsigned length;
+    int unsigned segment;
+    int unsigned range = $urandom_range(99);
+    if (valid_prefix(t, 1 - bank) > valid_prefix(t, bank) && $urandom_range(9) < 7) bank = 1 - bank;
+    prefix = bank_captured[t][bank] ? 0 : valid_prefix(t, bank);
+    if (range < 4) length = 0;
+    else if (range < 8) length = $urandom_range(MAX_SHIFT_BITS + 1, 8191);
+    else if (prefix > 0 && range < 80) length = $urandom_range(1, 256 * prefix);
+    else length = $urandom_range(1, MAX_SHIFT_BITS);
+    segment = $urandom_range(cfg_num_segs[t] - 1);
+    if (cfg_num_segs[t] < MAX_SEGS && $urandom_range(99) < 8)
+      segment = $urandom_range(cfg_num_segs[t], MAX_SEGS - 1);
+    seq = random_state_seq(t);
+    if (random_seq_free(seq))
+      commit_cmd(random_cmd[t], t, segment, bank, $urandom_range(1), length, seq);
+    else ping_cmd(random_cmd[t], t, random_free_seq());
+  end else if (pick >= 83) begin
+    // read, mostly of a chunk with data
+    int unsigned prefix = valid_prefix(t, bank);
+    int unsigned chunk = (prefix > 0 && $urandom_range(9) < 6) ? $urandom_range(prefix - 1) :
+        $urandom_range(15);
+    sread_cmd(random_cmd[t], t, bank, chunk, random_free_seq());
+  end else if (pick < 10) begin
+    ping_cmd(random_cmd[t], t, random_free_seq());
+  end else begin
+    read_cmd(random_cmd[t], t, random_read_addr(t), random_free_seq());
+  end
+endfunction
+
+task automatic random_send(int unsigned t, bit fresh);
+  if (t < NUM_HUBS && hdr_opcode(random_cmd[t][0]) == OP_SHIFT_COMMIT) begin
+    noise_commit[t] = random_cmd[t];
+    if (fresh) noise_executed[t] = 1'b0;
+    noise_armed[t] = 1'b1;
+    seg_commit_open[t] = 1'b1;
+  end
+  random_saw_busy[t] = busy_dependent(t, random_cmd[t]);
+  random_open[t] = 1'b1;
+  random_sent[t] = ref_cycle;
+  if (!fresh) random_resent++;
+  if (random_trace) note($sformatf("random: send %s (slot %0d)", show(random_cmd[t]), t));
+  send(random_cmd[t]);
+endtask
+
+function automatic void random_expect(int unsigned t, bit commit, output word_t rsp[$]);
+  if (t < NUM_HUBS) model_command_at(t, random_cmd[t], commit, rsp);
+  else
+    rsp = {rsp_header(cfg_hub_id[LAST_HUB], RSP_NO_ROUTE, 0, hdr_seq(random_cmd[t][0]),
+                      hdr_hop(random_cmd[t][0]) - LAST_HUB)};
+endfunction
+
+function automatic logic [31:0] random_mask(int unsigned t);
+  logic [31:0] data;
+  logic [31:0] mask;
+  if (t >= NUM_HUBS || hdr_opcode(random_cmd[t][0]) != OP_REG_READ) return '1;
+  void'(model_reg_read(t, hdr_arg(random_cmd[t][0]) & 12'h3ff, data, mask));
+  return mask;
+endfunction
+
+// the slot a packet answers, by responder and echoed sequence number
+function automatic int unsigned random_slot_of(word_t got[$]);
+  if (got.size() == 0) return RANDOM_SLOTS;
+  for (int t = 0; t < RANDOM_SLOTS; t++) begin
+    bit from_hub;
+    if (!random_open[t] || hdr_seq(random_cmd[t][0]) != got[0][19:12]) continue;
+    from_hub = got[0][31:28] == cfg_hub_id[(t < NUM_HUBS) ? t : LAST_HUB];
+    if (random_uncertain[t] && random_reset_hub > 0 && random_reset_hub < NUM_HUBS)
+      from_hub |= got[0][31:28] == cfg_hub_id[random_reset_hub-1];
+    if (from_hub) return t;
+  end
+  return RANDOM_SLOTS;
+endfunction
+
+function automatic int unsigned random_match(int unsigned t, word_t got[$], bit header_only,
+                                             output string reason);
+  word_t expect_words[$];
+  word_t seen[$];
+  int unsigned seq = hdr_seq(random_cmd[t][0]);
+  int unsigned target = random_target(t);
+  string unused;
+  random_expect(t, 1'b0, expect_words);
+  if (header_only) begin
+    seen = {got[0]};
+    expect_words = {expect_words[0]};
+  end else begin
+    seen = got;
+  end
+  // the reset hub's own answers were made before its reset
+  if (!(random_uncertain[t] && target == random_reset_hub) &&
+      rsp_matches(expect_words, seen, random_mask(t), reason))
+    return MATCH_MODEL;
+  if (random_saw_busy[t] && seen.size() == 1 &&
+      seen[0] == rsp_header(cfg_hub_id[t], RSP_BUSY, 0, seq, 0))
+    return MATCH_BUSY;
+  if (random_uncertain[t]) begin
+    if (random_before_reset[t].size() > 0) begin
+      if (header_only) expect_words = {random_before_reset[t][0]};
+      else expect_words = random_before_reset[t];
+      if (rsp_matches(expect_words, seen, random_before_mask[t], unused)) return MATCH_BEFORE_RESET;
+    end
+    if (random_reset_hub > 0 && seen.size() == 1 &&
+        seen[0] == rsp_header(cfg_hub_id[random_reset_hub-1], RSP_NO_ROUTE, 0, seq,
+                              hdr_hop(random_cmd[t][0]) - (random_reset_hub - 1)))
+      return MATCH_NO_ROUTE;
+  end
+  if (reason == "") reason = "no alternative fits";
+  return MATCH_NONE;
+endfunction
+
+function automatic void random_close(int unsigned t);
+  random_open[t] = 1'b0;
+  random_resend[t] = 1'b0;
+  random_uncertain[t] = 1'b0;
+  random_before_reset[t] = {};
+  if (t < NUM_HUBS && hdr_opcode(random_cmd[t][0]) == OP_SHIFT_COMMIT) begin
+    noise_armed[t] = 1'b0;
+    if (!commit_busy[t] && !seg_active[t]) seg_commit_open[t] = 1'b0;
+  end
+endfunction
+
+function automatic void random_answer(int unsigned t, word_t got[$]);
+  word_t expect_words[$];
+  string reason = "";
+  int unsigned kind = random_match(t, got, 1'b0, reason);
+  random_matches[kind]++;
+  if (kind == MATCH_NONE) begin
+    random_expect(t, 1'b0, expect_words);
+    fail($sformatf("random: hub %0d command %s got %s, expected %s%s (%s)", random_target(t),
+                   show(random_cmd[t]), show(got), show(expect_words),
+                   random_saw_busy[t] ? " or BUSY" : "", reason));
+  end else begin
+    random_codes[got[0][27:24]]++;
+    if (kind == MATCH_MODEL) random_expect(t, 1'b1, expect_words);
+  end
+  random_close(t);
+endfunction
+
+// an answer broken on the way: the command ran, and it is sent again with the same number
+function automatic void random_broken(int unsigned t, word_t got[$]);
+  word_t expect_words[$];
+  string reason = "";
+  int unsigned kind = random_match(t, got, 1'b1, reason);
+  random_lost++;
+  if (kind == MATCH_NONE) begin
+    random_expect(t, 1'b0, expect_words);
+    fail($sformatf("random: hub %0d command %s got the broken header %08h, expected %08h%s",
+                   random_target(t), show(random_cmd[t]), got[0], expect_words[0],
+                   random_saw_busy[t] ? " or BUSY" : ""));
+    random_close(t);
+    return;
+  end
+  if (kind == MATCH_MODEL) random_expect(t, 1'b1, expect_words);
+  if (!random_uncertain[t]) random_resend[t] = 1'b1;
+endfunction
+
+// one hub reset with commands in flight; the ones at or behind it may be lost or NO_ROUTE
+task automatic random_reset(int unsigned k);
+  bit ok;
+  tester.wait_sent();
+  ref_cycles($urandom_range(400));
+  for (int t = 0; t < RANDOM_SLOTS; t++) begin
+    if (random_open[t] && random_target(t) >= k) begin
+      random_uncertain[t] = 1'b1;
+      random_resend[t] = 1'b0;
+      if (t == k) begin
+        random_expect(t, 1'b0, random_before_reset[t]);
+        random_before_mask[t] = random_mask(t);
+      end
+    end
+  end
+  random_reset_hub = k;
+  note($sformatf("random: hub %0d reset with %0d commands in flight", k,
+                 int'(random_open[0]) + int'(random_open[1]) + int'(random_open[2]) +
+                 int'(random_open[3])));
+  reset_hub(k, NEIGHBOUR_RESET_CYCLES);
+  noise_executed[k] = 1'b0;
+  wait_links_after_reset(k, ok);
+  for (int t = 0; t < RANDOM_SLOTS; t++) random_sent[t] = ref_cycle;
+endtask
+
+task automatic test_shift_random(int unsigned seed);
+  int unsigned answered = 0;
+  int unsigned reset_at;
+  int unsigned reset_target;
+  bit reset_done = 1'b0;
+  bit xoff_on = 1'b0;
+  longint unsigned xoff_until = 0;
+  longint unsigned settle_until = 0;
+  word_t got_words[$];
+  int unsigned status;
+  bit got;
+  string codes = "";
+  void'($urandom(seed));
+  reset_at = RANDOM_COMMANDS / 3 + $urandom_range(RANDOM_COMMANDS / 3);
+  reset_target = $urandom_range(LAST_HUB);
+  random_reset_hub = NUM_HUBS;
+  while (!failed) begin
+    int unsigned open_count = 0;
+    for (int t = 0; t < RANDOM_SLOTS; t++) open_count += int'(random_open[t]);
+
+    // new commands, and commands whose answer was broken
+    for (int t = 0; t < RANDOM_SLOTS; t++) begin
+      if (random_open[t]) begin
+        if (random_resend[t]) begin
+          random_resend[t] = 1'b0;
+          random_send(t, 1'b0);
+        end
+      end else if (answered + open_count < RANDOM_COMMANDS &&
+                   (t < NUM_HUBS || $urandom_range(3) == 0)) begin
+        random_new(t);
+        random_send(t, 1'b1);
+        open_count++;
+      end
+    end
+    if (open_count == 0 && answered >= RANDOM_COMMANDS) break;
+
+    // one reset per seed, right after a round of sends
+    if (!reset_done && answered >= reset_at) begin
+      tester.set_stop(1'b0);
+      xoff_on = 1'b0;
+      random_reset(reset_target);
+      reset_done = 1'b1;
+      settle_until = ref_cycle + RANDOM_SETTLE_CYCLES;
+    end
+    if (random_reset_hub < NUM_HUBS && ref_cycle > settle_until) begin
+      for (int t = 0; t < RANDOM_SLOTS; t++) begin
+        if (random_uncertain[t]) begin
+          random_uncertain[t] = 1'b0;
+          random_before_reset[t] = {};
+          if (random_open[t]) random_resend[t] = 1'b1;
+        end
+      end
+      random_reset_hub = NUM_HUBS;
+    end
+
+    // stop requests from the tester and broken answers at random times
+    if (xoff_on && ref_cycle >= xoff_until) begin
+      tester.set_stop(1'b0);
+      xoff_on = 1'b0;
+    end else if (!xoff_on && $urandom_range(99) == 0) begin
+      tester.set_stop(1'b1);
+      xoff_on = 1'b1;
+      xoff_until = ref_cycle + $urandom_range(300, 4000);
+      random_xoffs++;
+      if (random_trace) note($sformatf("random: stop request until cycle %0d", xoff_until));
+    end
+    if (!lose_request && random_reset_hub == NUM_HUBS && $urandom_range(999) < 6) begin
+      if (random_trace) note("random: next answer broken");
+      lose_request = 1'b1;
+    end
+
+    for (int t = 0; t < RANDOM_SLOTS; t++) begin
+      if (random_open[t] && !random_uncertain[t] &&
+          ref_cycle - random_sent[t] > RANDOM_RSP_TIMEOUT) begin
+        fail($sformatf("random: no answer to %s (hub %0d) within %0d cycles; tester credits %0d, stopped %0d, %0d START and %0d END toward the tester",
+                       show(random_cmd[t]), random_target(t), RANDOM_RSP_TIMEOUT,
+                       tester.credits, tester.stopped, mon_rsp.n_start, mon_rsp.n_end));
+        random_close(t);
+      end
+    end
+
+    pop_rsp(got_words, status, got, 256);
+    if (!got) continue;
+    if (random_trace) note($sformatf("random: got %s (status %0d)", show(got_words), status));
+    begin
+      int unsigned t = random_slot_of(got_words);
+      if (status != ST_GOOD) begin
+        if (t == RANDOM_SLOTS) random_other_bad++;
+        else random_broken(t, got_words);
+      end else if (t == RANDOM_SLOTS) begin
+        fail($sformatf("random: answer %s fits no command in flight", show(got_words)));
+      end else begin
+        random_answer(t, got_words);
+        answered++;
+      end
+    end
+  end
+  tester.set_stop(1'b0);
+  wait (!lose_request);
+
+  for (int c = 0; c < 16; c++) begin
+    if (random_codes[c] > 0) codes = {codes, $sformatf(" %s %0d", code_name(c), random_codes[c])};
+  end
+  note($sformatf("random: %0d answers:%s", answered, codes));
+  note($sformatf("random: %0d by the model, %0d BUSY across a commit end, %0d from before the reset, %0d NO_ROUTE for the reset",
+                 random_matches[MATCH_MODEL], random_matches[MATCH_BUSY],
+                 random_matches[MATCH_BEFORE_RESET], random_matches[MATCH_NO_ROUTE]));
+  note($sformatf("random: %0d answers broken, %0d resent, %0d other bad packets, %0d stop requests, %0d flips",
+                 random_lost, random_resent, random_other_bad, random_xoffs, lose_flips));
+  note($sformatf("random: commits done %0d, aborted %0d, cut by reset %0d",
+                 seg_done_count[0] + seg_done_count[1] + seg_done_count[2],
+                 seg_abort_count[0] + seg_abort_count[1] + seg_abort_count[2],
+                 seg_reset_count[0] + seg_reset_count[1] + seg_reset_count[2]));
+
+  // final state against the model
+  for (int h = 0; h < NUM_HUBS; h++) begin
+    if (commit_busy[h] || seg_active[h]) wait_commit(h, "random");
+  end
+  check_all_segments("at the end of random traffic");
+  for (int h = 0; h < NUM_HUBS; h++) begin
+    check_seq_state(h, "at the end of random traffic");
+    apb_check_read(h, REG_IRQ_ENABLE, "IRQ_ENABLE at the end");
+    apb_check_read(h, REG_MARCH_LEN, "MARCH_LEN at the end");
+    apb_check_read(h, REG_BOOT_CTRL, "BOOT_CTRL at the end");
+    for (int e = 0; e < 8; e++) apb_check_read(h, REG_MARCH_ELEM0 + e, "MARCH_ELEM at the end");
+    for (int m = 0; m < cfg_num_mems[h]; m++) apb_check_read(h, REG_RECORD0 + m, "RECORD at the end");
+  end
+endtask
+
+// a shift command on the receive wire in the first cycle after a short reset of its hub
+task automatic first_cycle_send(int unsigned h, word_t cmd[$]);
+  int unsigned waited = 0;
+  int unsigned upstream_starts = (h == 2) ? mon_dn0.n_start : mon_cmd.n_start;
+  int unsigned target_starts = (h == 0) ? mon_cmd.n_start : (h == 1) ? mon_dn0.n_start :
+      mon_dn1.n_start;
+  if (h == 0) reset_hub_begin(h);
+  send(cmd);
+  if (h > 0) begin
+    // the hub before forwards once the header is in; its link must not see 32 quiet bit times
+    while (((h == 2) ? mon_dn0.n_start : mon_cmd.n_start) == upstream_starts && waited < 4000) begin
+      @(posedge clk_ref);
+      waited++;
+    end
+    ref_cycles(250);
+    reset_hub_begin(h);
+  end
+  waited = 0;
+  while (((h == 0) ? mon_cmd.n_start : (h == 1) ? mon_dn0.n_start : mon_dn1.n_start) ==
+         target_starts && waited < 4000) begin
+    @(posedge clk_ref);
+    waited++;
+  end
+  if (waited >= 4000) fail($sformatf("first cycle: no START toward hub %0d", h));
+  reset_hub_end(h);
+endtask
+
+// the receive side is not locked in the first cycle after reset, so the command leaves no trace
+task automatic test_shift_first_cycle();
+  for (int h = 0; h < NUM_HUBS && !failed; h++) begin
+    word_t data[$];
+    word_t load[$];
+    word_t commit[$];
+    word_t got_words[$];
+    int unsigned status;
+    bit got;
+    bit ok;
+    random_words(data);
+    load_cmd(load, h, 0, 0, data, 8'h51);
+    commit_cmd(commit, h, 0, 0, 1'b1, 1, 0);
+    for (int kind = 0; kind < 2 && !failed; kind++) begin
+      if (kind == 0) first_cycle_send(h, load);
+      else first_cycle_send(h, commit);
+      pop_rsp(got_words, status, got, QUIET_CYCLES);
+      if (got)
+        fail($sformatf("first cycle: hub %0d answered %s (status %0d) to a packet that began with its reset",
+                       h, show(got_words), status));
+      wait_links_after_reset(h, ok);
+      check_seq_state(h, "after the first cycle command");
+      if (kind == 0) begin
+        read_chunk(h, 0, 0, "first cycle load");
+        commit_now(h, 0, 0, 1'b0, 1, "first cycle load");
+        sh_send("first cycle load again", load);
+      end else begin
+        sh_send("first cycle commit again", commit);
+      end
+      sh_drain("first cycle");
+    end
+  end
+  shift_wrap_up("first cycle");
+endtask
+
 // every test runs in a process of its own, because Verilator inlines each task into its caller
 // and a single selecting process became one C++ function too large to compile
 // the processes wait on a flag, because Verilator 5.052 writes a wait on a string compare as C++
@@ -1125,8 +1652,11 @@ function automatic bit is_shift_test(string name);
     "shift_l1",
     "shift_reset_hub0",
     "shift_reset_hub1",
-    "shift_reset_hub2": return 1'b1;
-    default: return name.len() > 12 && name.substr(0, 11) == "shift_noise_";
+    "shift_reset_hub2",
+    "shift_first_cycle": return 1'b1;
+    default:
+    return (name.len() > 12 && name.substr(0, 11) == "shift_noise_") ||
+        (name.len() > 13 && name.substr(0, 12) == "shift_random_");
   endcase
 endfunction
 
@@ -1303,6 +1833,22 @@ initial begin
   wait (shift_started);
   if (shift_selected.len() > 12 && shift_selected.substr(0, 11) == "shift_noise_") begin
     test_shift_noise(shift_selected.substr(12, shift_selected.len() - 1).atoi());
+    shift_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (shift_started);
+  if (shift_selected == "shift_first_cycle") begin
+    test_shift_first_cycle();
+    shift_finished = 1'b1;
+  end
+end
+
+initial begin
+  wait (shift_started);
+  if (shift_selected.len() > 13 && shift_selected.substr(0, 12) == "shift_random_") begin
+    test_shift_random(shift_selected.substr(13, shift_selected.len() - 1).atoi());
     shift_finished = 1'b1;
   end
 end
