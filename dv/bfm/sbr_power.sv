@@ -57,7 +57,10 @@ module sbr_power #(
     return o_wake_req && o_pwr_good;
   endfunction
 
-  always @(posedge i_clk) cycle++;
+  always @(posedge i_clk) begin
+    cycle++;
+    hub_cycle[HUB] = cycle;
+  end
 
   // pins change just after a hub edge; they are asynchronous to the hub all the same
   task automatic set_wake(bit value);
@@ -87,10 +90,12 @@ module sbr_power #(
     phase = PHASE_WAIT;
     updates = 0;
     select_cycles = 0;
+    mem_run_begin(HUB);
   endfunction
 
   function automatic void stop_start();
     off_cycle = cycle;
+    stop_request_cycle[HUB] = cycle;
     seg_stop_open = 1'b1;
   endfunction
 
@@ -115,6 +120,11 @@ module sbr_power #(
     while (phase != target && cycle - start < timeout_cycles) @(negedge i_clk);
     ok = phase == target;
   endtask
+
+  function automatic void set_phase(int unsigned value);
+    phase = value;
+    mem_log_phase(HUB, value);
+  endfunction
 
   function automatic void error(string text);
     mem_error(HUB, text);
@@ -143,12 +153,13 @@ module sbr_power #(
 
       // phase of the run as the pins show it
       if (i_rep_shift === 1'b1 && !last_shift) begin
-        if (phase == PHASE_WAIT) phase = PHASE_CLEAR;
-        else if (phase == PHASE_FIRST) phase = PHASE_REPAIR;
+        if (phase == PHASE_WAIT) set_phase(PHASE_CLEAR);
+        else if (phase == PHASE_FIRST) set_phase(PHASE_REPAIR);
       end
+      if (i_rep_shift === 1'b1) mem_log_shift(HUB);
       if (any_select) begin
-        if (phase == PHASE_CLEAR) phase = PHASE_FIRST;
-        else if (phase == PHASE_REPAIR) phase = PHASE_RERUN;
+        if (phase == PHASE_CLEAR) set_phase(PHASE_FIRST);
+        else if (phase == PHASE_REPAIR) set_phase(PHASE_RERUN);
         select_cycles++;
         last_select_cycle = cycle;
       end

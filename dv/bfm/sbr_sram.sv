@@ -34,7 +34,10 @@ module sbr_sram #(
   assign o_rep_sdo = shift_reg[0];
 
   initial begin
-    for (int w = 0; w < WORDS + COLS; w++) cells[w] = $urandom;
+    for (int w = 0; w < WORDS + COLS; w++) begin
+      cells[w] = $urandom;
+      cell_mirror[HUB][MEM][w] = cells[w];
+    end
     o_rdata = $urandom;
     shift_reg = '0;
     latch_en[HUB][MEM] = 1'b0;
@@ -69,34 +72,39 @@ module sbr_sram #(
     effect_t effects[$];
     if (fault_total[HUB][MEM] == 0) begin
       cells[word] = data;
+      cell_mirror[HUB][MEM][word] = data;
       return;
     end
     cells[word] = fault_write(HUB, MEM, word, cells[word], data, effects);
+    cell_mirror[HUB][MEM][word] = cells[word];
     foreach (effects[i]) begin
       logic [31:0] value = cells[effects[i].word];
       if (effects[i].invert) value[effects[i].bit_index] = !value[effects[i].bit_index];
       else value[effects[i].bit_index] = effects[i].value;
       cells[effects[i].word] = fault_stuck(HUB, MEM, effects[i].word, value);
+      cell_mirror[HUB][MEM][effects[i].word] = cells[effects[i].word];
     end
   endfunction
 
-  function automatic void march_step(bit write, int unsigned addr, logic [31:0] data);
+  // checks one access against the march; expect_data is what a read should return
+  function automatic bit march_step(bit write, int unsigned addr, logic [31:0] data,
+                                    output logic [31:0] expect_data);
     logic [10:0] elem;
     bit expect_write;
     int unsigned expect_addr;
-    logic [31:0] expect_data;
-    if (pos_state == POS_LOST) return;
+    expect_data = 'x;
+    if (pos_state == POS_LOST) return 1'b0;
     if (pos_state == POS_DONE) begin
       mem_error(HUB, $sformatf("mem %0d: access to %0d after the end of its march", MEM, addr));
       pos_state = POS_LOST;
-      return;
+      return 1'b0;
     end
     if (pos_state == POS_IDLE) begin
       mem_program(HUB, prog_elems, prog_backgrounds);
       if (prog_elems.size() == 0) begin
         mem_error(HUB, $sformatf("mem %0d: access with an empty march program", MEM));
         pos_state = POS_LOST;
-        return;
+        return 1'b0;
       end
       pos_state = POS_RUN;
       pos_bg = 0;
@@ -124,35 +132,39 @@ module sbr_sram #(
                 pos_op
                 ));
       pos_state = POS_LOST;
-      return;
+      return 1'b0;
     end
 
     // next operation
     if (pos_op < elem[9:8]) begin
       pos_op++;
-      return;
+      return 1'b1;
     end
     pos_op = 0;
     if (pos_addr + 1 < WORDS) begin
       pos_addr++;
-      return;
+      return 1'b1;
     end
     pos_addr = 0;
     if (pos_elem + 1 < prog_elems.size()) begin
       pos_elem++;
-      return;
+      return 1'b1;
     end
     pos_elem = 0;
     if (pos_bg + 1 < prog_backgrounds.size()) begin
       pos_bg++;
-      return;
+      return 1'b1;
     end
     pos_state = POS_DONE;
+    return 1'b1;
   endfunction
 
   // the hub's outputs are defined only from the first edge of its reset on
   always @(posedge i_clk) begin
     int unsigned word;
+    bit in_march;
+    logic [31:0] expect_data;
+    logic [31:0] read_data;
     if (i_rst_n === 1'b1 && i_sel === 1'b1) begin
       if ($isunknown({i_we, i_addr}) || (i_we === 1'b1 && $isunknown(i_wdata))) begin
         mem_error(HUB, $sformatf("mem %0d: unknown write enable, address or data", MEM));
@@ -161,10 +173,16 @@ module sbr_sram #(
                                  WORDS));
       end else begin
         word = physical(i_addr);
-        march_step(i_we, i_addr, i_wdata);
-        if (i_we) store(word, i_wdata);
-        else o_rdata <= (fault_total[HUB][MEM] == 0) ? cells[word] :
-            fault_stuck(HUB, MEM, word, cells[word]);
+        in_march = march_step(i_we, i_addr, i_wdata, expect_data);
+        if (i_we) begin
+          store(word, i_wdata);
+        end else begin
+          read_data = (fault_total[HUB][MEM] == 0) ? cells[word] :
+              fault_stuck(HUB, MEM, word, cells[word]);
+          o_rdata <= read_data;
+          // the miscompare the hub will see, for what a stop or expiry finds
+          if (in_march && read_data !== expect_data) mem_log_fail(HUB, MEM, i_addr >> COL_BITS);
+        end
       end
     end
 

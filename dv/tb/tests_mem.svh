@@ -21,6 +21,7 @@
   localparam int unsigned STEP_EXPIRED = 4;
   localparam int unsigned STEP_OFF = 5;
   localparam int unsigned STEP_LATCHES = 6;
+  localparam int unsigned STEP_STOP_LATCHES = 7;
 
   bit [NUM_HUBS-1:0] mem_req = '0;
   int unsigned mem_req_op[NUM_HUBS];
@@ -83,9 +84,10 @@
       STEP_PREDICT: predict_run(step_hub, step_value[0]);
       STEP_STARTED: mem_run_started(step_hub);
       STEP_COMPLETED: mem_run_completed(step_hub);
-      STEP_STOPPED: mem_run_stopped(step_hub, step_value);
+      STEP_STOPPED: mem_run_stopped(step_hub);
       STEP_EXPIRED: mem_run_expired(step_hub);
       STEP_OFF: mem_domain_off(step_hub);
+      STEP_STOP_LATCHES: latches_after_stop(step_hub, step_value);
       default: check_latches(step_hub, step_what);
     endcase
     step_req = 1'b0;
@@ -254,10 +256,29 @@
     endcase
   endfunction
 
+  function automatic longint unsigned power_cycle(int unsigned h);
+    case (h)
+      0: return power0.cycle;
+      1: return power1.cycle;
+      default: return power2.cycle;
+    endcase
+  endfunction
+
+  function automatic bit power_ready_seen(int unsigned h);
+    case (h)
+      0: return power0.ready_seen;
+      1: return power1.ready_seen;
+      default: return power2.ready_seen;
+    endcase
+  endfunction
+
   // set up and checks
 
   function automatic void mem_setup();
-    for (int h = 0; h < NUM_HUBS; h++) mem_clear_faults(h);
+    for (int h = 0; h < NUM_HUBS; h++) begin
+      mem_clear_faults(h);
+      mem_reset_view(h);
+    end
   endfunction
 
   function automatic string state_name(logic [2:0] state);
@@ -334,7 +355,8 @@
     end else begin
       $display("boot: hub %0d %s: run ended without a march after %0d cycles", h, what, cycles);
     end
-    if (h == 1 && exp_bist[h] && cycles > HUB1_BOOT_LIMIT) begin
+    if (h == 1 && exp_bist[h] && !exp_reload[h] && reset_program(h) && cycles > HUB1_BOOT_LIMIT)
+    begin
       fail($sformatf("hub 1 %s: %0d cycles from wake to memory ready, limit %0d", what, cycles,
                      HUB1_BOOT_LIMIT));
     end
@@ -403,9 +425,7 @@
       fail($sformatf("hub %0d %s: %0d update pulses after the stop", h, what,
                      power_updates(h) - updates_before));
     end
-    for (int m = 0; m < mem_count(h); m++) begin
-      if (phase < PHASE_RERUN) exp_latch_en[h][m] = 1'b0;
-    end
+    model_step(STEP_STOP_LATCHES, h, power_updates(h));
     model_step(STEP_LATCHES, h, 0, {what, " after the stop"});
     if (by_power) begin
       serve_wake(h, 1'b0);
@@ -795,6 +815,7 @@
     reset_hub_begin(0);
     repeat (20) hub_edge(0);
     reset_hub_end(0);
+    mem_reset_view(0);
     apb_xfer(0, 1'b0, 12'(REG_LIVE0 << 2), '0, data, err, waits, 1'b1);
     if (data[4:0] !== 5'd0 || err || waits != 1)
       fail($sformatf("hub 0: LIVE[0] in the first cycle after reset %08h err %0d waits %0d", data,
@@ -822,6 +843,7 @@
     repeat (NEIGHBOUR_RESET_CYCLES) hub_edge(2);
     power_wake(2, 1'b1);
     reset_hub_end(2);
+    mem_reset_view(2);
     apb_xfer(2, 1'b0, 12'(REG_RECORD0 << 2), '0, data, err, waits, 1'b1);
     if (data !== 32'h0 || err || waits != 1)
       fail($sformatf("hub 2: RECORD[0] in the first cycle after reset %08h err %0d waits %0d",
@@ -904,6 +926,375 @@
                      power_boot_cycles(2), chain_length(2)));
   endtask
 
+  // random runs on every hub at once
+
+  localparam int unsigned RANDOM_ROUNDS = 6;
+  localparam int unsigned END_COMPLETE = 0;
+  localparam int unsigned END_STOP = 1;
+  localparam int unsigned END_EXPIRE = 2;
+
+  // a fault of a random kind in a random row, the spare row now and then, several in one row
+  function automatic void random_fault(int unsigned h, int unsigned m,
+                                     inout int unsigned last_row);
+    int unsigned rows = mem_rows(h, m);
+    int unsigned row;
+    int unsigned col = $urandom_range((1 << COL_BITS) - 1);
+    int unsigned bit_index = $urandom_range(31);
+    int unsigned kind = $urandom_range(3);
+    if (last_row <= rows && $urandom_range(2) == 0) row = last_row;
+    else if ($urandom_range(11) == 0) row = rows;
+    else row = $urandom_range(rows - 1);
+    last_row = row;
+    case (kind)
+      0: mem_add_stuck(h, m, row, col, bit_index, $urandom_range(1));
+      1: mem_add_transition(h, m, row, col, bit_index, $urandom_range(1));
+      default: begin
+        int unsigned agg_row = row;
+        int unsigned agg_col = $urandom_range((1 << COL_BITS) - 1);
+        int unsigned agg_bit = $urandom_range(31);
+        if (row < rows) begin
+          if ($urandom_range(1) && row > 0) agg_row = row - 1;
+          else if ($urandom_range(1) && row + 1 < rows) agg_row = row + 1;
+        end
+        if (agg_row == row && agg_col == col && agg_bit == bit_index) agg_bit = (agg_bit + 1) % 32;
+        mem_add_coupling(h, m, kind == 2, agg_row, agg_col, agg_bit, $urandom_range(1), row, col,
+                         bit_index, $urandom_range(1));
+      end
+    endcase
+  endfunction
+
+  function automatic void random_faults(int unsigned h);
+    mem_clear_faults(h);
+    for (int m = 0; m < mem_count(h); m++) begin
+      int unsigned count;
+      int unsigned last_row = '1;
+      case ($urandom_range(19))
+        0, 1, 2, 3, 4, 5, 6, 7: count = 0;
+        8, 9, 10, 11, 12, 13, 14: count = 1;
+        15, 16, 17: count = 2;
+        default: count = 3;
+      endcase
+      for (int k = 0; k < count; k++) random_fault(h, m, last_row);
+    end
+  endfunction
+
+  // cycles a pass takes at least, one per operation over the largest instance taking part
+  function automatic longint unsigned pass_floor(int unsigned h, bit rerun);
+    longint unsigned words = 0;
+    for (int m = 0; m < mem_count(h); m++) begin
+      if (rerun && !(first_state[h][m] == ST_ALLOCATED)) continue;
+      if (mem_words(h, m) > words) words = mem_words(h, m);
+    end
+    return words * program_ops(h);
+  endfunction
+
+  function automatic longint unsigned run_floor(int unsigned h);
+    longint unsigned cycles = exp_reload_op[h] ? 2 * chain_length(h) : 0;
+    if (exp_bist[h]) begin
+      cycles += 2 * chain_length(h) + pass_floor(h, 1'b0);
+      if (exp_rerun[h]) cycles += 2 * chain_length(h) + pass_floor(h, 1'b1);
+    end else if (exp_clear_fail[h]) begin
+      cycles += 2 * chain_length(h);
+    end
+    return cycles;
+  endfunction
+
+  function automatic int unsigned floor_log2(longint unsigned value);
+    int unsigned n = 0;
+    while (value > 1) begin
+      value >>= 1;
+      n++;
+    end
+    return n;
+  endfunction
+
+  function automatic logic [31:0] random_record(int unsigned h, int unsigned m);
+    int unsigned row = $urandom_range(mem_rows(h, m) - 1);
+    logic [2:0] state;
+    case ($urandom_range(9))
+      0, 1, 2: state = ST_PASS;
+      3, 4, 5: state = ST_REPAIRED;
+      6, 7: state = ST_UNREPAIRABLE;
+      default: state = 3'($urandom_range(7));
+    endcase
+    // a row past the instance, or upper bits beyond the row field
+    if ($urandom_range(15) == 0) row = mem_rows(h, m) + $urandom_range(3);
+    else if ($urandom_range(7) == 0) row |= 16'hfc00;
+    return {16'(row), 13'($urandom), state};
+  endfunction
+
+  // register writes by apb or by packet; the model decides whether each is refused
+  task automatic random_write(int unsigned h, int unsigned addr, logic [31:0] data, string what);
+    if ($urandom_range(1)) apb_check_write(h, addr, data, what);
+    else expect_write(h, addr, data, {what, " "});
+  endtask
+
+  task automatic random_read(int unsigned h, int unsigned addr, string what);
+    if ($urandom_range(1)) apb_check_read(h, addr, what);
+    else expect_read(h, addr, {what, " "});
+  endtask
+
+  task automatic random_accesses(int unsigned h, int unsigned count, string what,
+                                 bit running = 1'b0);
+    for (int k = 0; k < count; k++) begin
+      int unsigned m = $urandom_range(mem_count(h) - 1);
+      case ($urandom_range(11))
+        0, 1, 2: random_write(h, REG_RECORD0 + m, random_record(h, m), {"RECORD ", what});
+        3: random_write(h, REG_MARCH_LEN, $urandom_range(6), {"MARCH_LEN ", what});
+        4: random_write(h, REG_MARCH_ELEM0 + $urandom_range(7), $urandom, {"MARCH_ELEM ", what});
+        5: random_write(h, REG_IRQ_ENABLE, $urandom_range(31), {"IRQ_ENABLE ", what});
+        6: random_read(h, REG_LIVE0 + m, {"LIVE ", what});
+        7: random_read(h, REG_RECORD0 + m, {"RECORD ", what});
+        8: random_read(h, REG_SEQ_STATUS, {"SEQ_STATUS ", what});
+        9: random_read(h, REG_IRQ_STATUS, {"IRQ_STATUS ", what});
+        10: random_read(h, REG_BOOT_CTRL, {"BOOT_CTRL ", what});
+        default: if (!running) check_irq(h);
+      endcase
+    end
+  endtask
+
+  // the writes above may leave a program whose first operation is not a write; restore a
+  // prefix of March C- so that the march prediction holds, short on hub 1 to save run time
+  task automatic random_program(int unsigned h, string what);
+    int unsigned length = (h == 1) ? $urandom_range(2) + ($urandom_range(3) == 0) :
+        ($urandom_range(1) ? 6 : $urandom_range(6));
+    for (int e = 0; e < 6; e++) begin
+      if (reg_march_elem[h][e] != MODEL_MARCH_C[e])
+        apb_check_write(h, REG_MARCH_ELEM0 + e, 32'(MODEL_MARCH_C[e]), {"MARCH_ELEM ", what});
+    end
+    if (reg_march_len[h] != length) random_write(h, REG_MARCH_LEN, length, {"MARCH_LEN ", what});
+  endtask
+
+  // BOOT_CTRL for the coming run: mode, backgrounds and a watchdog that expires or cannot
+  function automatic logic [31:0] random_boot_ctrl(int unsigned h, bit reload,
+                                                   int unsigned exponent);
+    logic [31:0] value = '0;
+    value[BOOT_MODE_BIT] = reload;
+    case ($urandom_range(9))
+      0, 1, 2, 3, 4: value[BOOT_BG_SOLID_BIT] = 1'b1;
+      5, 6: value[BOOT_BG_CHECKER_BIT] = 1'b1;
+      7, 8: value[BOOT_BG_SOLID_BIT+:2] = 2'b11;
+      default: ;
+    endcase
+    value[BOOT_WDOG_LSB+:BOOT_WDOG_W] = 5'(exponent);
+    return value;
+  endfunction
+
+  // checks around a completed or expired run
+  task automatic random_ready(int unsigned h, int unsigned ending, longint unsigned start,
+                              string what);
+    longint unsigned cycles = power_boot_cycles(h) + power_wake_cycle(h) - start;
+    longint unsigned expiry = 64'd1 << exp_exponent[h];
+    if (ending == END_EXPIRE) begin
+      if (cycles < expiry || cycles > expiry + 4 + ABORT_CYCLES + 16)
+        fail($sformatf("hub %0d %s: memory ready %0d cycles after the start, watchdog of %0d",
+                       h, what, cycles, expiry));
+      model_step(STEP_EXPIRED, h);
+      check_mem_registers(h, {what, " after the expiry"});
+      check_mem_errors(h);
+    end else begin
+      if (cycles > run_bound(h))
+        fail($sformatf("hub %0d %s: memory ready %0d cycles after the start, bound %0d", h,
+                       what, cycles, run_bound(h)));
+      check_completed(h, what);
+    end
+    if (mem_ready[h] !== 1'b1 || wake_ack[h] !== 1'b1)
+      fail($sformatf("hub %0d %s: o_mem_ready %b o_wake_ack %b after the run", h, what,
+                     mem_ready[h], wake_ack[h]));
+    check_irq(h);
+  endtask
+
+  // SEQ_STATUS inside the stop: the state and the running bit agree, memory not ready
+  task automatic stopping_status(int unsigned h, string what);
+    logic [31:0] data;
+    bit err;
+    apb_read(h, REG_SEQ_STATUS, data, err);
+    if (err || data[2:0] == SEQ_READY || data[SEQ_STATUS_READY] ||
+        data[SEQ_STATUS_RUNNING] != (data[2:0] != SEQ_IDLE))
+      fail($sformatf("hub %0d %s: SEQ_STATUS %08h err %0d while stopping", h, what, data, err));
+  endtask
+
+  // one run from the wake or the start bit, ending as chosen; returns with memory ready or not
+  task automatic random_run(int unsigned h, bit by_start, int unsigned round, output bit ready);
+    string what = $sformatf("round %0d wake run", round);
+    string kind = "bist";
+    string plan = "complete";
+    int unsigned ending;
+    int unsigned exponent;
+    bit mode = $urandom_range(2) == 0;
+    bit reload = mode && !by_start;
+    logic [31:0] boot;
+    longint unsigned start;
+    longint unsigned floor_cycles;
+    bit ok;
+    ready = 1'b0;
+    if (by_start) what = $sformatf("round %0d start bit run", round);
+    case ($urandom_range(9))
+      0, 1, 2, 3: ending = END_COMPLETE;
+      4, 5, 6, 7: ending = END_STOP;
+      default: ending = END_EXPIRE;
+    endcase
+
+    // plan with the registers as they will be
+    random_program(h, what);
+    boot = random_boot_ctrl(h, mode, 20);
+    if (!by_start) boot_ctrl_write(h, boot, what);
+    else reg_boot_ctrl[h] = boot;
+    if (ending == END_COMPLETE && $urandom_range(7) == 0) mem_arm_chain_flip(h);
+    model_step(STEP_PREDICT, h, reload);
+    floor_cycles = run_floor(h);
+    // the expiry falls well inside the run, so that it cannot meet the completion
+    if (ending == END_EXPIRE && floor_cycles < 132) ending = END_COMPLETE;
+    if (ending == END_EXPIRE) begin
+      exponent = 5 + $urandom_range(floor_log2(floor_cycles - 100) - 5);
+    end else begin
+      exponent = 20;
+      while ((64'd1 << exponent) <= 4 * run_bound(h) + 20_000) exponent++;
+      if ($urandom_range(3) == 0 && exponent < 31) exponent++;
+    end
+    boot[BOOT_WDOG_LSB+:BOOT_WDOG_W] = 5'(exponent);
+    if (by_start) begin
+      power_rerun_start(h);
+      boot_ctrl_write(h, boot | (32'd1 << BOOT_START_BIT), what);
+      start = power_cycle(h);
+      run_start_cycle[h] = hub_cycle[h];
+    end else begin
+      boot_ctrl_write(h, boot, what);
+    end
+    // the prediction was made with another exponent
+    exp_exponent[h] = exponent;
+    exp_may_expire[h] = (64'd1 << exponent) <= 4 * run_bound(h) + 20_000;
+    model_step(STEP_STARTED, h);
+    if (!by_start) begin
+      power_wake(h, 1'b1);
+      start = power_wake_cycle(h);
+    end
+    if (reload) kind = "reload";
+    if (ending == END_STOP) plan = "stop";
+    if (ending == END_EXPIRE) plan = "expiry";
+    note($sformatf("hub %0d %s: %s, BOOT_CTRL %08h, MARCH_LEN %0d, floor %0d cycles, %s", h,
+                   what, kind, boot, reg_march_len[h], floor_cycles, plan));
+
+    // refused writes and reads while the run surely goes on, once the hub has seen its start
+    if (ending != END_STOP) power_cycles(h, 16);
+    if (ending == END_EXPIRE && (64'd1 << exponent) < floor_cycles)
+      floor_cycles = 64'd1 << exponent;
+    while (ending != END_STOP && floor_cycles > 4000 &&
+           power_cycle(h) - start + 3000 < floor_cycles && $urandom_range(3) != 0) begin
+      random_accesses(h, 1, {what, " during the run"}, 1'b1);
+      if ($urandom_range(3) == 0)
+        random_write(h, REG_BOOT_CTRL, boot | 32'h2, {"BOOT_CTRL ", what, " during the run"});
+    end
+
+    if (ending == END_STOP) begin
+      int unsigned phases[$];
+      int unsigned phase;
+      longint unsigned window;
+      bit by_power = $urandom_range(1);
+      int unsigned updates_before;
+      if (exp_reload_op[h] || exp_bist[h]) phases.push_back(PHASE_CLEAR);
+      if (exp_bist[h] && pass_floor(h, 1'b0) > 600) phases.push_back(PHASE_FIRST);
+      if (exp_bist[h] && (exp_rerun[h] || exp_chain_fail[h]) && !exp_clear_fail[h]) begin
+        phases.push_back(PHASE_REPAIR);
+        if (exp_rerun[h] && pass_floor(h, 1'b1) > 600) phases.push_back(PHASE_RERUN);
+      end
+      if (phases.size() == 0) begin
+        fail($sformatf("hub %0d %s: no phase to stop in", h, what));
+        return;
+      end
+      phase = phases[$urandom_range(phases.size() - 1)];
+      if (phase == PHASE_CLEAR || phase == PHASE_REPAIR) window = 2 * chain_length(h) - 8;
+      else window = pass_floor(h, phase == PHASE_RERUN) - 400;
+      power_wait_phase(h, phase, 3 * run_bound(h) + 20_000, ok);
+      if (!ok) begin
+        fail($sformatf("hub %0d %s: phase %0d never reached (at %0d)", h, what, phase,
+                       power_phase(h)));
+        return;
+      end
+      power_cycles(h, $urandom_range(window));
+      if (power_ready_seen(h)) begin
+        fail($sformatf("hub %0d %s: memory ready before the planned stop in phase %0d", h, what,
+                       phase));
+        return;
+      end
+      updates_before = power_updates(h);
+      if (by_power) power_good(h, 1'b0);
+      else power_wake(h, 1'b0);
+      if ($urandom_range(1)) stopping_status(h, what);
+      power_cycles(h, 4 * ABORT_CYCLES);
+      note($sformatf("hub %0d %s: off in phase %0d after %0d shifts, by power good %0d", h,
+                     what, phase, shifts_before(h, stop_request_cycle[h]), by_power));
+      model_step(STEP_STOPPED, h);
+      check_mem_registers(h, {what, " after the stop"});
+      model_step(STEP_STOP_LATCHES, h, power_updates(h));
+      model_step(STEP_LATCHES, h, 0, {what, " after the stop"});
+      if (mem_ready[h] !== 1'b0 || wake_ack[h] !== 1'b0)
+        fail($sformatf("hub %0d %s: o_mem_ready %b o_wake_ack %b after the stop", h, what,
+                       mem_ready[h], wake_ack[h]));
+      random_accesses(h, $urandom_range(3), {what, " after the stop"});
+      if (by_power) begin
+        power_wake(h, 1'b0);
+        power_cycles(h, $urandom_range(200));
+        power_good(h, 1'b1);
+      end
+      check_mem_errors(h);
+      return;
+    end
+
+    power_wait_ready(h, 3 * run_bound(h) + 20_000, ok);
+    if (!ok) begin
+      fail($sformatf("hub %0d %s: no memory ready", h, what));
+      check_mem_errors(h);
+      return;
+    end
+    random_ready(h, ending, start, what);
+    ready = 1'b1;
+  endtask
+
+  task automatic random_hub(int unsigned h, int unsigned seed);
+    bit ready = 1'b0;
+    void'($urandom(seed * 8 + h));
+    for (int round = 0; round < RANDOM_ROUNDS && !failed; round++) begin
+      string what = $sformatf("round %0d", round);
+      if (!ready) begin
+        power_cycles(h, $urandom_range(2000));
+        if (round == 0 || $urandom_range(1)) random_faults(h);
+        if ($urandom_range(3) == 0) mem_random_latches(h);
+        if ($urandom_range(1)) clear_irq(h);
+        random_accesses(h, $urandom_range(6), {what, " while off"});
+        random_run(h, 1'b0, round, ready);
+      end else begin
+        case ($urandom_range(9))
+          0, 1, 2, 3: random_run(h, 1'b1, round, ready);
+          4, 5, 6: begin
+            random_accesses(h, $urandom_range(6), {what, " while ready"});
+            mem_sleep(h);
+            ready = 1'b0;
+          end
+          default: random_accesses(h, 2 + $urandom_range(6), {what, " while ready"});
+        endcase
+      end
+    end
+    if (ready) mem_sleep(h);
+    for (int m = 0; m < mem_count(h); m++) begin
+      apb_check_read(h, REG_RECORD0 + m, "RECORD at the end");
+      apb_check_read(h, REG_LIVE0 + m, "LIVE at the end");
+    end
+    check_mem_errors(h);
+  endtask
+
+  // one branch per hub: processes forked in a loop share the locals of the task in the
+  // open simulator and run one after the other
+  task automatic test_mem_random(int unsigned seed);
+    mem_setup();
+    watchdog_limit += 4_000_000;
+    fork
+      random_hub(0, seed);
+      random_hub(1, seed);
+      random_hub(2, seed);
+    join
+  endtask
+
   // one process per test, so that each test becomes a C++ function of its own
 
   string mem_selected = "";
@@ -933,7 +1324,10 @@
       "mem_reset_bist",
       "mem_first_cycle",
       "mem_repair_again",
-      "mem_reload_after_off": return 1'b1;
+      "mem_reload_after_off",
+      "mem_random_1",
+      "mem_random_2",
+      "mem_random_3": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -1119,6 +1513,14 @@
     wait (mem_started);
     if (mem_selected == "mem_reload_after_off") begin
       test_mem_reload_after_off();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected.len() > 11 && mem_selected.substr(0, 10) == "mem_random_") begin
+      test_mem_random(mem_selected.substr(11, mem_selected.len() - 1).atoi());
       mem_finished = 1'b1;
     end
   end
