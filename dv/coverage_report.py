@@ -13,7 +13,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import read_known, read_list  # noqa: E402
+from run_tests import read_known, read_list, source_size  # noqa: E402
 
 DRIVER = "dv/sim/verilator.sh"
 BUILD_OPTIONS = "--coverage-line --coverage-user"
@@ -30,8 +30,8 @@ def folder_name(test):
     return test["top"] + "." + re.sub(r"[^A-Za-z0-9]+", "_", test["filelist"])
 
 
-def build(test, folder, extra):
-    environment = dict(os.environ)
+def build(test, folder, extra, threads):
+    environment = dict(os.environ, JOBS=str(threads))
     environment["VERILATOR_EXTRA"] = " ".join([BUILD_OPTIONS] + extra)
     result = subprocess.run([DRIVER, "build", test["filelist"], test["top"], str(folder)], cwd=ROOT,
                             env=environment, capture_output=True, text=True)
@@ -74,10 +74,11 @@ def run_all(options, tests, out):
     status = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
         builds = {}
-        for test in tests:
+        for test in sorted(tests, key=lambda test: -source_size(test["filelist"])):
             key = (test["filelist"], test["top"])
             if key not in builds:
-                builds[key] = pool.submit(build, test, objects / folder_name(test), extra_all + extra[test["top"]])
+                builds[key] = pool.submit(build, test, objects / folder_name(test), extra_all + extra[test["top"]],
+                                          options.jobs)
         # a testbench's tests start as soon as its own build is done
         runs = {}
         for future in concurrent.futures.as_completed(builds.values()):

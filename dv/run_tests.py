@@ -21,9 +21,14 @@ def read_list(path):
             continue
         fields = line.split()
         if len(fields) < 4:
-            sys.exit(f"{path}:{number}: expected NAME FILELIST TOP SEED [PLUSARGS]")
+            sys.exit(f"{path}:{number}: expected NAME FILELIST TOP SEED [PLUSARGS] [except=SIM]")
         name, filelist, top, seed = fields[:4]
-        tests.append({"name": name, "filelist": filelist, "top": top, "seed": seed, "args": fields[4:]})
+        args = [field for field in fields[4:] if field.startswith("+")]
+        excluded = [field[len("except="):] for field in fields[4:] if field.startswith("except=")]
+        if len(args) + len(excluded) != len(fields) - 4 or not all(excluded):
+            sys.exit(f"{path}:{number}: expected NAME FILELIST TOP SEED [PLUSARGS] [except=SIM]")
+        tests.append({"name": name, "filelist": filelist, "top": top, "seed": seed, "args": args,
+                      "except": set(excluded)})
     return tests
 
 
@@ -38,15 +43,47 @@ def read_known(path):
     return known
 
 
+def read_times(path):
+    times = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split("\t")
+            if len(fields) == 3:
+                try:
+                    times[(fields[0], fields[1])] = float(fields[2])
+                except ValueError:
+                    pass
+    return times
+
+
+def source_size(filelist, seen=None):
+    # static cost of a testbench when no earlier run was timed
+    seen = set() if seen is None else seen
+    total = 0
+    path = ROOT / filelist
+    if path in seen or not path.exists():
+        return 0
+    seen.add(path)
+    fields = path.read_text().split()
+    for index, field in enumerate(fields):
+        if field == "-f" and index + 1 < len(fields):
+            total += source_size(fields[index + 1], seen)
+        elif not field.startswith(("-", "+")) and (index == 0 or fields[index - 1] != "-f"):
+            source = ROOT / field
+            total += source.stat().st_size if source.is_file() else 0
+    return total
+
+
 def build_folder(build_root, sim, filelist, top):
     # one folder per file list and top, since one top may be built from several lists
     return build_root / sim / (top + "." + re.sub(r"[^A-Za-z0-9]+", "_", filelist))
 
 
-def build(sim, driver, filelist, top, build_root):
+def build(sim, driver, filelist, top, build_root, threads):
     folder = build_folder(build_root, sim, filelist, top)
+    environment = dict(os.environ, JOBS=str(threads))
     start = time.time()
-    result = subprocess.run([driver, "build", filelist, top, str(folder)], cwd=ROOT,
+    result = subprocess.run([driver, "build", filelist, top, str(folder)], cwd=ROOT, env=environment,
                             capture_output=True, text=True)
     return result.returncode, result.stdout + result.stderr, time.time() - start
 
@@ -76,7 +113,7 @@ def run(sim, driver, test, build_root, timeout):
     if not passed:
         match = re.search(r"^FAIL.*$|^.*(Error|error|Assertion|assert|time-out).*$", output, re.M)
         reason = match.group(0).strip()[:160] if match else f"exit {code}, no PASS line"
-    return bool(passed), reason, time.time() - start, str(log.relative_to(ROOT))
+    return bool(passed), reason, time.time() - start, str(log.relative_to(ROOT) if log.is_relative_to(ROOT) else log)
 
 
 def main():
@@ -96,36 +133,83 @@ def main():
     known = read_known(ROOT / options.known)
     build_root = ROOT / options.build
     sims = [entry.split(":", 1) for entry in options.sim]
+    times = read_times(build_root / "times.tsv")
+
+    # earlier timings order the work when present, else the testbench's source size
+    def build_cost(key):
+        return times.get((key[0], "build " + key[2] + " " + key[1]), source_size(key[1]))
+
+    def run_cost(sim, test):
+        return times.get((sim, test["name"]), source_size(test["filelist"]))
 
     results = []
+    builds = {}
+    for sim, driver in sims:
+        for test in tests:
+            key = (sim, test["filelist"], test["top"])
+            if sim in test["except"]:
+                print(f"left out of {sim}: {test['name']}")
+                continue
+            builds.setdefault(key, {"driver": driver, "tests": []})["tests"].append(test)
+    for test in tests:
+        if all(sim in test["except"] for sim, _ in sims):
+            results.append(("-", test["name"], False, "left out of every simulator of this run", 0.0, ""))
+
+    # builds start first, longest first, and hold at most half the slots because each one compiles in parallel.
+    # a testbench's runs queue as soon as its own build is done.
+    waiting = [(1, build_cost(key), order, "build", key) for order, key in enumerate(builds)]
+    running = {}
+    measured = {}
+    order = len(waiting)
+    build_slots = max(1, options.jobs // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        builds = {}
-        for sim, driver in sims:
-            for test in tests:
-                key = (sim, test["filelist"], test["top"])
-                if key not in builds:
-                    builds[key] = pool.submit(build, sim, driver, test["filelist"], test["top"], build_root)
-        broken = {}
-        for key, future in builds.items():
-            code, output, seconds = future.result()
-            print(f"build {key[0]} {key[2]}: {'ok' if code == 0 else 'FAILED'} ({seconds:.0f} s)", flush=True)
-            if code != 0:
-                broken[key] = output.strip().splitlines()[-1:] or ["build failed"]
-                print(output[-3000:])
-        runs = {}
-        for sim, driver in sims:
-            for test in tests:
-                key = (sim, test["filelist"], test["top"])
-                if key in broken:
-                    results.append((sim, test["name"], False, "build failed: " + broken[key][0], 0.0, ""))
+        while waiting or running:
+            waiting.sort(key=lambda entry: (-entry[0], -entry[1], entry[2]))
+            while len(running) < options.jobs:
+                building = sum(1 for kind, _ in running.values() if kind == "build")
+                ready = [entry for entry in waiting if entry[3] == "run" or building < build_slots]
+                if not ready:
+                    break
+                waiting.remove(ready[0])
+                _, _, _, kind, item = ready[0]
+                if kind == "build":
+                    sim, filelist, top = item
+                    future = pool.submit(build, sim, builds[item]["driver"], filelist, top, build_root,
+                                         options.jobs)
                 else:
-                    runs[pool.submit(run, sim, driver, test, build_root, options.timeout)] = (sim, test["name"])
-        for future in concurrent.futures.as_completed(runs):
-            sim, name = runs[future]
-            passed, reason, seconds, log = future.result()
-            results.append((sim, name, passed, reason, seconds, log))
-            print(f"{'PASS' if passed else 'FAIL'} {sim} {name} ({seconds:.1f} s){'' if passed else ': ' + reason}",
-                  flush=True)
+                    sim, test = item
+                    future = pool.submit(run, sim, builds[(sim, test["filelist"], test["top"])]["driver"], test,
+                                         build_root, options.timeout)
+                running[future] = (kind, item)
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item = running.pop(future)
+                if kind == "build":
+                    sim, filelist, top = item
+                    code, output, seconds = future.result()
+                    measured[(sim, "build " + top + " " + filelist)] = seconds
+                    print(f"build {sim} {top}: {'ok' if code == 0 else 'FAILED'} ({seconds:.0f} s)", flush=True)
+                    if code != 0:
+                        print(output[-3000:])
+                        first = (output.strip().splitlines()[-1:] or ["build failed"])[0]
+                        for test in builds[item]["tests"]:
+                            results.append((sim, test["name"], False, "build failed: " + first, 0.0, ""))
+                        continue
+                    for test in builds[item]["tests"]:
+                        order += 1
+                        waiting.append((0, run_cost(sim, test), order, "run", (sim, test)))
+                else:
+                    sim, test = item
+                    passed, reason, seconds, log = future.result()
+                    measured[(sim, test["name"])] = seconds
+                    results.append((sim, test["name"], passed, reason, seconds, log))
+                    print(f"{'PASS' if passed else 'FAIL'} {sim} {test['name']} ({seconds:.1f} s)"
+                          f"{'' if passed else ': ' + reason}", flush=True)
+
+    times.update(measured)
+    build_root.mkdir(parents=True, exist_ok=True)
+    (build_root / "times.tsv").write_text("".join(f"{sim}\t{name}\t{seconds:.1f}\n"
+                                                  for (sim, name), seconds in sorted(times.items())))
 
     failed = []
     expected = []

@@ -54,16 +54,17 @@ def run_one(row, driver, build_root, timeout):
     if entry is None:
         return row["id"], "error", f"test {row['test']} not in the test list"
     name, filelist, top, seed = entry[:4]
+    args = [field for field in entry[4:] if field.startswith("+")]
     folder = work / "build" / top
     built = subprocess.run([str(ROOT / driver), "build", filelist, top, str(folder)], cwd=work,
                            capture_output=True, text=True)
     if built.returncode != 0:
         return row["id"], "error", "mutant does not build"
-    given = [arg for arg in entry[4:] if arg.startswith("+test=")]
+    given = [arg for arg in args if arg.startswith("+test=")]
     label = given[0][len("+test="):] if given else name
     try:
         result = subprocess.run([str(ROOT / driver), "run", filelist, top, str(folder), seed]
-                                + ([] if given else [f"+test={name}"]) + entry[4:], cwd=work,
+                                + ([] if given else [f"+test={name}"]) + args, cwd=work,
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row["id"], "error", f"wall-clock time-out after {timeout} s (no kill)"
