@@ -46,7 +46,7 @@ First review
      - A watchdog expiry raises memory-ready while the march engine still writes, or power-off leaves a 4,096-bit commit shifting into an unpowered segment.
      - high
      - Watchdog expiry and power-off stop the march, chain and commit engines within 64 cycles with no update pulse. Memory-ready also needs the engines idle. An aborted commit makes SHIFT_READ answer ABORTED.
-     - Commit stopped by power-off: ``chain_shift_dr5``, ``chain_shift_dr5_wake``, ``unit_shift_stop``. March and chain engines: ``chain_mem_off_first``, ``chain_mem_off_chain``, ``chain_mem_off_rerun``, ``chain_mem_watchdog``, ``unit_memctl_power``, ``unit_memctl_watchdog``, ``unit_bist_stop``. No test lets the watchdog expire during a commit.
+     - Commit stopped by power-off: ``chain_shift_dr5``, ``chain_shift_dr5_wake``, ``unit_shift_stop``. March and chain engines: ``chain_mem_off_first``, ``chain_mem_off_chain``, ``chain_mem_off_rerun``, ``chain_mem_watchdog``, ``unit_memctl_power``, ``unit_memctl_watchdog``, ``unit_bist_stop``. Commit stopped by the watchdog: ``chain_mem_watchdog_commit``.
    * - DR6
      - With one register for the record and the live state, a power-off during a re-run leaves NOT_RUN in the record, a firmware write drops a repair just found, and a reload cannot mark REPAIRED as re-verified.
      - high

@@ -12,6 +12,17 @@ module, seed and plus-arguments, and ``make test`` runs it in both simulators.
 ``make coverage`` runs it again in the open simulator to measure line and
 branch coverage and the cover points of this plan.
 
+Every chain test (``chain_*``) is marked ``except=verilator`` in the list,
+so ``make test`` runs the chain tests in the second simulator only, and the
+unit and link port tests in both. The reason is run time. One open-simulator
+build of the chain testbench takes several minutes of compilation, and the
+chain tests simulate 100 µs to 500 µs each (the four full-size boots of hub 1
+cost 67 to 122 s of processor time each, against about 13 s in the second
+simulator). ``make coverage`` builds the chain testbench in the open simulator
+and runs every test of the list there, from a random initial state, with
+assertions on, and fails on a failed test, so ``.ci/run`` runs every chain
+test in both simulators once.
+
 Testbenches
 -----------
 
@@ -87,7 +98,14 @@ Testbenches
        can be broken, and an expected-state model. Boots with repairs and
        unrepairable instances, chain check failures in each chain operation,
        valid and invalid reloads, watchdog expiry, power-off in every
-       sequencer state, the start bit, resets in mid-run.
+       sequencer state, the start bit, resets in mid-run. Sweeps place the
+       watchdog expiry and the power-off request a few cycles around the end
+       of a failing repair chain and around the record write.
+   * - ``tb_regs``
+     - ``sbr_regs``
+     - Reset values and refusal rules of the register map, a packet access
+       colliding with APB, row field masking, the start pulse, and an
+       interrupt set meeting its clear.
    * - ``tb_sbr_tester``
      - the tester model against two link ports
      - Self-test of the tester model: every outcome both ways, lost and
@@ -144,9 +162,14 @@ set with ``+offset=`` or, where the list gives none, chosen by the seed.
      - a violation inside a payload flit, a code error inside a flit and a
        header length of 9, each giving a framing error, an RREQ from the
        receiver and a resync from both senders with lock kept
-   * - ``link_token_pre``, ``_mid``, ``_post``
+   * - ``link_token_pre``, ``_mid``, ``_mid_slow``, ``_post``
      - a TOKEN lost before the marker, across it and right after the RACK,
-       with the credits restored by the next resync
+       with the credits restored by the next resync. The mid case checks that
+       the lost TOKEN left before the RACK and arrived after the marker.
+   * - ``link_down_held``
+     - the receive wire cut while the sender holds a payload flit and four
+       TOKENs go into it, so the flit on the wire finishes past one flit time
+       before the held flits are discarded
    * - ``link_lost_marker``, ``link_lost_rack``
      - the marker or the RACK replaced by IDLE, followed by a new marker with
        the other id after the time-out
@@ -265,6 +288,16 @@ Chain tests
        hub 2) with half-bit flips at 1e-4 on every wire and retries. No
        corrupted command executes, the update counts equal the model's, and
        the credits are at rest after 16 clean packets.
+   * - ``shift_first_cycle``
+     - each hub reset for less than the lock time-out and released as the
+       START of a SHIFT_LOAD and then of a SHIFT_COMMIT reaches it. Neither is
+       answered nor moves a segment, and both are answered when resent.
+   * - ``shift_random_1`` to ``shift_random_3``
+     - a random mix of every command to random hubs, also past the last hub,
+       with random banks, chunks, segments, lengths and sequence numbers,
+       answers corrupted on the wire and retried, XOFF from the tester and one
+       hub reset per seed. Every answer, update register and update count is
+       checked against the model.
    * - ``mem_boot_clean``, ``mem_boot_seven``, ``mem_boot_all8``
      - full-size boots of hub 1 with no fault and with seven and eight
        repaired instances, each within 174,032 cycles
@@ -280,6 +313,10 @@ Chain tests
        with the 64-cycle stop checked on the pins
    * - ``mem_watchdog``
      - watchdog expiry in the first pass, with the test bus quiet after it
+   * - ``mem_watchdog_commit``
+     - a firmware run whose watchdog expires while a 4,096-bit commit shifts,
+       with no update pulse, the segment pins quiet within 64 cycles and the
+       bank answering ABORTED
    * - ``mem_reload``, ``mem_reload_invalid``, ``mem_reload_chain``,
        ``mem_reload_after_off``
      - reloads of a valid record, of invalid entries and with a failing chain
@@ -298,6 +335,11 @@ Chain tests
        random latch contents, each repairing the same rows
    * - ``mem_reset_bist``
      - a hub reset in mid-BIST with an APB read in the first cycle after it
+   * - ``mem_random_1`` to ``mem_random_3``
+     - all three hubs at once with random faults, boot modes, programs,
+       latches and watchdogs, power-off and expiry in random phases, firmware
+       runs and register writes by APB and by packet at random times, every
+       register read and ``o_mem_ready`` checked against the model
    * - ``mem_first_cycle``
      - a reset with the wake request held through it, an APB read in the
        first cycle after it and the first packets during the new run

@@ -199,7 +199,7 @@ package sbr_model_pkg;
       live_state[hub][m] = '0;
       live_timeout[hub][m] = 1'b0;
       live_row[hub][m] = '0;
-      live_mask[hub][m] = 32'h0000_ffff;
+      live_mask[hub][m] = '1;
       record_mask[hub][m] = '1;
     end
     seq_status[hub] = '0;
@@ -332,8 +332,6 @@ package sbr_model_pkg;
         if (addr >= REG_MARCH_ELEM0 && addr < REG_MARCH_ELEM0 + MODEL_ELEMS) begin
           index = addr - REG_MARCH_ELEM0;
           data  = 32'(reg_march_elem[hub][index]);
-          // march c- names six elements, the last two have no stated reset value
-          if (index >= 6) mask = 32'hffff_f800;
         end else if (addr >= REG_LIVE0 && addr < REG_LIVE0 + cfg_num_mems[hub]) begin
           index = addr - REG_LIVE0;
           data = {

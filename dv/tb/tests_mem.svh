@@ -658,6 +658,62 @@
     expect_plan(2, 3, ST_REPAIRED, 5);
   endtask
 
+  // DR5 commit part by the watchdog: a firmware run expires while a 4,096-bit commit shifts
+  task automatic test_mem_watchdog_commit();
+    localparam int unsigned HUB = 2;
+    localparam int unsigned EXPONENT = 11;
+    int unsigned seg = pick_segment(HUB, 4096, 0);
+    int unsigned updates_before;
+    longint unsigned expiry;
+    bit ok;
+    mem_setup();
+    mem_boot(HUB, "boot before the commit");
+    clear_irq(HUB);
+    load_for(HUB, 0, 4096, "watchdog commit");
+    sh_drain("watchdog commit loads");
+    updates_before = seg_updates_hw(HUB, seg);
+    commit_now(HUB, seg, 0, 1'b1, 4096, "watchdog commit");
+    sh_drain("watchdog commit");
+    wait_shifting(HUB, 100);
+    if (!seg_active[HUB]) begin
+      fail("watchdog commit: commit not shifting");
+      return;
+    end
+
+    // firmware run with a watchdog far shorter than the run
+    power_rerun_start(HUB);
+    model_step(STEP_PREDICT, HUB, 0);
+    boot_ctrl_write(HUB, 32'h0000_0010 | (EXPONENT << BOOT_WDOG_LSB) | (32'd1 << BOOT_START_BIT),
+                    "start bit with a short watchdog");
+    model_step(STEP_STARTED, HUB);
+    expiry = seg_hub_cycle[HUB] + (1 << EXPONENT);
+    while (seg_hub_cycle[HUB] < expiry - 32 && seg_active[HUB]) @(posedge clk_ref);
+    if (!seg_active[HUB]) begin
+      fail("watchdog commit: commit ended before the watchdog expiry");
+      return;
+    end
+    seg_stop_pending[HUB] = 1'b1;
+    seg_stop_cycle[HUB] = expiry;
+    wait_commit(HUB, "watchdog commit", 2000);
+    $display("watchdog commit: segment interface quiet %0d hub cycles after the expiry",
+             seg_stop_latency[HUB]);
+    if (seg_updates_hw(HUB, seg) != updates_before)
+      fail("watchdog commit: segment updated by a commit stopped by the watchdog");
+
+    // the run ends as an expired one and the bank reads ABORTED
+    power_wait_ready(HUB, 4000, ok);
+    if (!ok) begin
+      fail("watchdog commit: no memory ready after the watchdog expiry");
+      return;
+    end
+    model_step(STEP_EXPIRED, HUB);
+    check_mem_registers(HUB, "after the watchdog expiry in a commit");
+    read_chunk(HUB, 0, 0, "watchdog commit aborted bank");
+    sh_drain("watchdog commit");
+    full_shift(HUB, seg, 1, 1'b1, 100, "watchdog commit other bank");
+    shift_wrap_up("watchdog commit");
+  endtask
+
   // a record written by firmware, then the record of a run
   task automatic test_mem_reload();
     mem_setup();
@@ -1315,6 +1371,7 @@
       "mem_off_chain",
       "mem_off_rerun",
       "mem_watchdog",
+      "mem_watchdog_commit",
       "mem_reload",
       "mem_reload_invalid",
       "mem_reload_chain",
@@ -1425,6 +1482,14 @@
     wait (mem_started);
     if (mem_selected == "mem_off_rerun") begin
       test_mem_off_rerun();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_watchdog_commit") begin
+      test_mem_watchdog_commit();
       mem_finished = 1'b1;
     end
   end
