@@ -8,20 +8,24 @@ module-based, self-checking and runs on fixed seeds with assertions on.
 Expected values come from models written from the interface specification,
 never from the design. The regression list
 ``dv/tests/cases/regression.list`` names every test with its file list, top
-module, seed and plus-arguments, and ``make test`` runs it in both simulators.
+module, seed and plus-arguments, and ``make test`` runs it in both simulators
+with the exceptions below.
 ``make coverage`` runs it again in the open simulator to measure line and
 branch coverage and the cover points of this plan.
 
 Every chain test (``chain_*``) is marked ``except=verilator`` in the list,
-so ``make test`` runs the chain tests in the second simulator only, and the
-unit and link port tests in both. The reason is run time. One open-simulator
-build of the chain testbench takes several minutes of compilation, and the
-chain tests simulate 100 µs to 500 µs each (the four full-size boots of hub 1
-cost 67 to 122 s of processor time each, against about 13 s in the second
-simulator). ``make coverage`` builds the chain testbench in the open simulator
-and runs every test of the list there, from a random initial state, with
-assertions on, and fails on a failed test, so ``.ci/run`` runs every chain
-test in both simulators once.
+so ``make test`` runs the chain tests in the second simulator only and the
+unit and link port tests in both. The reason is run time. The open simulator
+runs the chain testbench 8 to 20 times slower than the second simulator (501 s
+against 42 s of wall time for ``chain_reg_read`` in one run), and the whole
+chain set takes about 1,700 s in the second simulator. ``make coverage`` runs
+23 of the shorter chain tests in the open simulator, from a random initial
+state, with assertions on, and fails on a failed test. They were chosen to
+reach every unit and interface of the top level (training, every command,
+framing errors, XOFF, a hub reset, APB in the first cycle after reset, the
+merge, the shift path, power-off and watchdog stops, reloads and the start
+bit). The other chain tests are marked ``except=coverage`` and run in the
+second simulator only, from unknown initial values.
 
 Testbenches
 -----------

@@ -276,6 +276,9 @@ def main():
         if unknown:
             sys.exit(f"coverage: skipped tests not in the list: {', '.join(unknown)}")
         tests = [test for test in tests if test["name"] not in options.skip]
+        marked = [test["name"] for test in tests if "coverage" in test["except"]]
+        tests = [test for test in tests if "coverage" not in test["except"]]
+        print(f"left out by except=coverage: {len(marked)} tests")
         for name in options.skip:
             print(f"skipped: {name}")
         if not tests:

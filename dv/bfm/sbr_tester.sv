@@ -200,6 +200,7 @@ module sbr_tester #(
   bit dec_aligned = 1'b0;
   int unsigned dec_count = 0;
   int unsigned dec_high = 0;
+  int unsigned dec_run = 0;
   bit dec_in_symbol = 1'b0;
   int unsigned dec_symbol_bits = 0;
   logic [5:0] dec_code = '0;
@@ -350,6 +351,7 @@ module sbr_tester #(
       resync_flits = 0;
       resync_timer = 0;
       n_resyncs++;
+      resync_id = ~resync_id;
       if (drop_markers_sent > 0) drop_markers_sent--;
       else begin
         load_symbol(INFO_RESYNC | 5'(resync_id));
@@ -400,7 +402,6 @@ module sbr_tester #(
       resync_timer++;
       if (resync_timer >= RESYNC_TIMEOUT) begin
         resync_outstanding = 1'b0;
-        resync_id = ~resync_id;
         resync_due = 1'b1;
       end
     end
@@ -759,12 +760,20 @@ module sbr_tester #(
       end else if (!level && dec_count >= 11) decoded_violation();
       else if (level && dec_count > 18) decoded_violation();
     end
-    if (!dec_aligned && !used && toggled && !level && dec_high >= 10 && dec_high <= 18) begin
-      dec_aligned = 1'b1;
-      dec_count   = 0;
-      decoded_sync();
+    if (!dec_aligned && !used && toggled) begin
+      if (!level && dec_high >= 10 && dec_high <= 18) begin
+        dec_aligned = 1'b1;
+        dec_count   = 0;
+        decoded_sync();
+      end else if (dec_run >= 6 && dec_run <= 10) begin
+        // two equal half-bits end on a bit boundary, so this edge is mid-bit
+        dec_aligned = 1'b1;
+        dec_count   = 0;
+        decoded_bit(level);
+      end
     end
     dec_high = level ? dec_high + 1 : 0;
+    dec_run  = toggled ? 1 : dec_run + 1;
     dec_prev = level;
 
     if (rx_locked) begin

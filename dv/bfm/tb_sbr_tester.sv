@@ -315,7 +315,7 @@ module tb_sbr_tester #(
     settle();
     check(a.n_resyncs == resyncs + 2, $sformatf("dropped rack: %0d resyncs", a.n_resyncs - resyncs
           ));
-    check(a.resync_id != id_before, "dropped rack: marker id not toggled");
+    check(a.resync_id == id_before, "dropped rack: marker id not toggled with each of the two markers");
     check_rest("dropped rack");
 
     // marker dropped
@@ -328,7 +328,7 @@ module tb_sbr_tester #(
     settle();
     check(b.n_resyncs == resyncs + 2, $sformatf("dropped marker: %0d resyncs", b.n_resyncs - resyncs
           ));
-    check(b.resync_id != id_before, "dropped marker: marker id not toggled");
+    check(b.resync_id == id_before, "dropped marker: marker id not toggled with each of the two markers");
     check_rest("dropped marker");
     check_no_errors("drops");
 

@@ -1505,9 +1505,10 @@ task automatic test_shift_random(int unsigned seed);
     for (int t = 0; t < RANDOM_SLOTS; t++) begin
       if (random_open[t] && !random_uncertain[t] &&
           ref_cycle - random_sent[t] > RANDOM_RSP_TIMEOUT) begin
-        fail($sformatf("random: no answer to %s (hub %0d) within %0d cycles; tester credits %0d, stopped %0d, %0d START and %0d END toward the tester",
+        fail($sformatf("random: no answer to %s (hub %0d) within %0d cycles; tester credits %0d, stopped %0d, %0d lock losses, %0d framing errors, %0d START and %0d END toward the tester",
                        show(random_cmd[t]), random_target(t), RANDOM_RSP_TIMEOUT,
-                       tester.credits, tester.stopped, mon_rsp.n_start, mon_rsp.n_end));
+                       tester.credits, tester.stopped, tester.n_lock_losses,
+                       tester.n_frame_errors, mon_rsp.n_start, mon_rsp.n_end));
         random_close(t);
       end
     end
