@@ -8,15 +8,19 @@ firmware, a shared test bus to the domain's SRAM instances, a serial repair
 chain and a scan interface to up to 64 segments.
 
 ```
-              +----------------------------- sbr_top -----------------------------+
- i_up_rx ---->| up port rx --> buffer --> router ---------------> dn port tx      |----> o_dn_tx
- o_up_tx <----| up port tx <-- response merge <-- buffer <------- dn port rx      |<---- i_dn_rx
-              |                    ^                |                             |
-              |                    |                v                             |
-              |            response builder <-- command engine <--> registers <---+---- APB
-              |                                                                   |
-              |   not built yet: commit engine, march BIST, repair, sequencer     |
-              +-------------------------------------------------------------------+
+              +------------------------------ sbr_top ------------------------------+
+ i_up_rx ---->| up port rx --> buffer --> router ---------------------> dn port tx  |----> o_dn_tx
+ o_up_tx <----| up port tx <-- response merge <-- buffer <------------- dn port rx  |<---- i_dn_rx
+              |                    ^                 |                              |
+              |                    |                 v                              |
+              |          response builder <-- command engine <--> registers <------+---- APB
+              |                    ^                 |     |            ^           |
+              |                    |                 v     v            |           |
+              |              staging RAMs <-- commit engine  sequencer --+          |
+              |                                     |        |      |               |
+              |                                     v        v      v               |
+              |                               segments   march BIST  repair chain  |
+              +---------------------------------------------------------------------+
 ```
 
 The interface, the packet format and the register map are specified in
@@ -24,22 +28,31 @@ The interface, the packet format and the register map are specified in
 
 ## Features
 
-Built and tested in this release:
-
 - Two identical link ports: 8x oversampling Manchester decoder and encoder,
   control symbols with even-parity code words, CRC-16 check and append, stomp
-  and abort of bad packets, a four-flit receive buffer, credit counting with
-  periodic and error-driven resync, and the XOFF stop lease.
+  and abort of bad packets, a four-flit receive buffer in which each flit is
+  built in its slot, credit counting with periodic and error-driven resync,
+  and the XOFF stop lease.
 - Router with hop-count decrement, cut-through forwarding and NO_ROUTE for a
   downstream port that is down or missing.
 - Packet-level round-robin merge of local and forwarded responses.
-- Command engine for PING, REG_READ and REG_WRITE with the sequence and replay
-  rule, one response per good packet in command order.
-- Register file shared by packets and APB, with the full register map.
-
-Not built yet: the shift commands and commit engine, the march BIST engine,
-the repair allocator and chain, and the boot and power sequencer. Their
-outputs are driven inactive in `sbr_top` (see the known issues).
+- Command engine for PING, REG_READ, REG_WRITE, SHIFT_LOAD, SHIFT_COMMIT and
+  SHIFT_READ with the sequence and replay rule, one response per good packet
+  in command order.
+- Staging store of two 256 x 32 single-port RAMs, one per bank, each with a
+  landing slot that is copied into its chunk only when the load ends good.
+- Commit engine: capture, shift of up to 4,096 bits at one bit per cycle with
+  write-back of the captured bits, and update, beside the command path.
+- March BIST engine shared by up to 16 instances: programmable march of up to
+  eight elements (March C- after reset), solid and checkerboard backgrounds,
+  broadcast reads and writes, one comparator over the held read data.
+- Repair allocator with one spare row per instance and a serial repair chain
+  that is shifted, shifted again and checked, and only then updated.
+- Boot and power sequencer: wake handshake, BIST boot or record reload with
+  fallback, re-run of repaired instances, watchdog, stop within 64 cycles of a
+  power-off request.
+- Register file shared by packets and APB, with the full register map and a
+  level interrupt.
 
 ## Layout
 
@@ -55,52 +68,63 @@ outputs are driven inactive in `sbr_top` (see the known issues).
 ## Running
 
 The test command is `bash .ci/run`, which runs `make lint`, `make elab`,
-`make mutants` and `make test` and fails if any of them fails or a tool is
-missing. It needs Verilator, slang, Python 3 and the tools listed in
-`tools/README.rst`.
+`make mutants`, `make test`, `make formal` and `make coverage` and fails if
+any of them fails or a tool is missing. It needs Verilator, slang, Python 3,
+SymbiYosys and the tools listed in `tools/README.rst`.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the three shipped builds |
 | `make elab` | structural check of the default build: no latch, loop, undriven or multiply driven net |
-| `make test` | every test of `dv/tests/cases/regression.list` under both simulators |
+| `make test` | the 154 tests of `dv/tests/cases/regression.list`: unit and link port tests under both simulators, the 79 chain tests under the second simulator (see `doc/verification.rst`) |
 | `make synth` | synthesis of the default build at the slow ASAP7 corner, 2,083 ps |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test |
-| `make coverage` | line and branch coverage of `rtl/` over the regression (outside CI) |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (outside CI) |
+| `make coverage` | line and branch coverage of `rtl/` over the regression in the open simulator (23 of the chain tests), and the cover points of the test plan |
+| `make formal` | the SymbiYosys proofs of `dv/formal` |
 | `make model` | the Murphi models of `dv/murphi` (outside CI, needs the Debian package rumur) |
 
 ## Measured results
 
-Figures of this release, each from the make target named. The march BIST,
-repair, sequencer and commit engine are not built, so the synthesis figures
-cover only the units listed under Features, and the boot and shift targets are
-not measured yet.
+Figures of this release, each from the make target named.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cells, default build | under 12,000 | 5,310 (partial build) | `make synth` |
-| flip-flops, default build | under 1,600 | 1,161 (partial build) | `make synth` |
-| setup slack at 2,083 ps, slow corner | 0 or more | 70 ps, estimated before layout | `make synth` |
-| link busy after the first flit lands, back-to-back 10-flit packets, one hop, +2% and -2% offset | 95% or more over three hops for a 4,096-bit shift | 100.0% and 100.0% on one hop | `make test` (`link_perf_fast`, `link_perf_slow`) |
-| credit round trip, mean and range | under two flit times (512 cycles) | 358 (327 to 389) at +2%, 360 (329 to 393) at -2% | `make test` (`link_perf_fast`, `link_perf_slow`) |
+| cells, default build | under 12,000 | 8,698 | `make synth` |
+| flip-flops, default build | under 1,600 | 1,462 | `make synth` |
+| worst setup slack of the data paths at 2,083 ps, slow corner, before placement | 0 or more | +252.2 ps (`u_iae_cmd.command_r` to `u_regs.record_state_r`), +190.4 ps with the layout estimate of clock tree and port buffers, no negative endpoint | `make synth` |
+| staging RAM macros | two 256 x 32 | 2, 688 of 1,805 um2 | `make synth` |
+| link busy after the first flit lands, sustained 4,096-bit shifts to hub 2, each hop offset by +2% | 95% or more on every link | 100.00%, 98.00%, 96.05% (tester to hub 0, hub 0 to hub 1, hub 1 to hub 2) | `make test` (`chain_shift_sustained_p2`) |
+| the same, each hop offset by -2% | 95% or more on every link | 96.52%, 98.18%, 100.00% | `make test` (`chain_shift_sustained_m2`) |
+| wire bits flipped at 1 in 10,000 on every wire during sustained shifts | no corrupted command executes, no shift applies twice, credits restored within 16 packets | held on three seeds, update counts equal to the model | `make test` (`chain_shift_noise_1` to `_3`) |
+| boot of hub 1 (8 x 2,048 x 32) from `i_wake_req` rising to `o_mem_ready` rising | 174,032 cycles or fewer | 84,143 with no fault, 131,472 with mixed faults, 158,042 with seven repairs, 168,282 with eight | `make test` (`chain_mem_boot_clean`, `chain_mem_boot_three`, `chain_mem_boot_seven`, `chain_mem_boot_all8`) |
+| segment pins quiet after a power-off request or a watchdog expiry in mid-commit | within 64 cycles | 5 cycles after power-off, 3 after the expiry | `make test` (`chain_shift_dr5`, `chain_mem_watchdog_commit`) |
 | REG_READ latency from the first START bit to the last END bit | none set | 1,578 cycles through one hop, 2,232 through two, 3,002 through three | `make test` (`chain_latency`) |
-| half-bit flips at 1 in 10,000 on the tester's wires | no corrupted command executes, none twice | held on three seeds, final sequence state equal to the model | `make test` (`chain_noise_1` to `chain_noise_3`) |
-| boot repair of 8 x 2,048 x 32 | 174,032 cycles | not measured | none yet |
-| mutants killed | all 30, at most two waived | 30 of 30, none waived | `make mutants` |
+| line and branch coverage of `rtl/`, five exclusions with reasons | 90% or more | 1,414 of 1,414 lines (100.0%), 728 of 730 branches (99.7%) | `make coverage` |
+| formal proofs | pass | 8 jobs pass, the credit counter bounded to 16 steps | `make formal` |
+| mutants killed | all, at most two waived | 37 rows, all killed, none waived | `make mutants` |
 
-`make test` runs 66 tests under each simulator (132 runs), and `.ci/run` takes about eight minutes
-on eight cores.
+Flip-flops by unit in the default build (`make synth`):
+
+| unit | flip-flops |
+| --- | --- |
+| upstream link port | 326 |
+| downstream link port (receive buffer 143, credits 55, receiver 65, transmitter 36) | 323 |
+| register file | 240 |
+| repair allocator and chain | 133 |
+| command engine | 121 |
+| march BIST | 105 |
+| response builder | 90 |
+| commit engine | 67 |
+| sequencer | 48 |
+| response merge, router, synchronizers | 9 |
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| SHIFT_LOAD, SHIFT_COMMIT and SHIFT_READ answer BAD_OPCODE | the commit engine and staging RAM are not built |
-| `o_mem_ready` and `o_wake_ack` stay low; test bus, repair chain and segment outputs are tied low; LIVE and SEQ_STATUS read their idle values | the march BIST, repair allocator and chain, and sequencer are not built |
-| boot time, link busy through three hops during a 4,096-bit shift, and credit restoration within one resync interval at the chain level are not measured | they need the units above; the link-level figures above stand in until then |
-| 439 flip-flops are left for the units not built, against about 354 estimated by the architecture | the margin is thin; the link ports are 95 over their estimate |
-| the worst synthesis path starts at `i_rst_n`, 70 ps of slack | valid and ready are gated by the reset so that no port accepts a transfer in the first cycle of reset |
 | the formal proof of the credit counter is bounded to 16 steps, and the Murphi credit model uses a two-flit buffer | full proofs did not finish; see `doc/formal.rst` and `doc/protocol_models.rst` |
-| coverage and formal runs are not yet part of CI | they join once every unit runs at the top level; `make coverage` and `make formal` run them |
-| Verilator starts every test from random register contents and the second simulator from unknown values; the second simulator is not run from a random two-state start | the random start is covered by Verilator only |
+| the worst path before placement is a data path; the reset paths are left untimed until placement buffers the reset net, and place and route is not yet part of the flow | `syn/sbr_top_synth.sdc` gives the reason; `make pnr` is not built |
+| the chain tests run in the second simulator only under `make test`, and 56 of the 79 only there, from unknown values rather than a random two-state start | the open simulator runs the chain testbench 8 to 20 times slower; `make coverage` runs the other 23 in it from a random start (see `doc/verification.rst`) |
+| `chain_shift_random_2` fails in the second simulator and is listed in `dv/tests/known_failures.list` | the tester model loses its receive lock once after a broken answer and aborts the command it is sending, and the random test waits for that command's answer instead of sending it again; a testbench weakness, no hub defect was found behind it |
+| hub 0 boots in 10,330 cycles in `chain_mem_boot_three`, above the 10,064 that the hub 1 bound would give when scaled to its two small instances | the specification sets a bound for hub 1 only, so the figure is printed and not checked |
+| the staging RAM's platform model ORs the data of overlapping writes and drives X on its read data when not read | gate-level simulation with that model needs care; the RTL simulation model reads X in the same cases, so a read of stale data shows in simulation |
