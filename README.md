@@ -103,6 +103,10 @@ Figures of this release, each from the make target named.
 | formal proofs | pass | 8 jobs pass, the credit counter bounded to 16 steps | `make formal` |
 | mutants killed | all, at most two waived | 37 rows, all killed, none waived | `make mutants` |
 
+`make test` makes 229 runs: the 75 unit and link port tests under both
+simulators and the 79 chain tests under the second one, with one known failure
+(below). A full `.ci/run` took 24 minutes on eight cores.
+
 Flip-flops by unit in the default build (`make synth`):
 
 | unit | flip-flops |
