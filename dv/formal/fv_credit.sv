@@ -25,6 +25,7 @@ module fv_credit
 
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned TOTAL_W = 6;
+  localparam int unsigned AGE_W = $clog2(RESYNC_TIMEOUT);
   localparam logic [CREDIT_W-1:0] DEPTH = CREDIT_W'(BUF_DEPTH);
 
   typedef enum logic [2:0] {
@@ -284,11 +285,17 @@ module fv_credit
   logic               outstanding_r;
   logic               outstanding_id_r;
   logic [COUNT_W-1:0] after_marker_r;
+  logic [  AGE_W-1:0] age_r;
+  logic               given_up;
   logic               rack_current;
   logic [COUNT_W-1:0] rack_after;
   logic [COUNT_W-1:0] rack_expect;
 
   assign rack_current = tx_rack && outstanding_r && reverse_r[0].id == outstanding_id_r;
+
+  // The sender gives a marker up in the 1,024th cycle after it, as its timer
+  // ends, so a RACK in the cycle after that is already stale.
+  assign given_up = outstanding_r && age_r == '1 && !rack_current;
   assign rack_after = after_marker_r + COUNT_W'(tx_flit_sent);
   assign rack_expect = (COUNT_W'(reverse_r[0].free) > rack_after) ?
       COUNT_W'(reverse_r[0].free) - rack_after : '0;
@@ -298,7 +305,9 @@ module fv_credit
       outstanding_r    <= 1'b0;
       outstanding_id_r <= 1'b0;
       after_marker_r   <= '0;
+      age_r            <= '0;
     end else begin
+      age_r <= tx_marker_sent ? '0 : age_r + AGE_W'(outstanding_r);
       if (!tx_locked) begin
         outstanding_r <= 1'b0;
       end else if (tx_marker_sent) begin
@@ -306,7 +315,7 @@ module fv_credit
         outstanding_id_r <= tx_marker_id;
         after_marker_r   <= '0;
       end else begin
-        if (rack_current || tx_marker_req) begin
+        if (rack_current || given_up || tx_marker_req) begin
           outstanding_r <= 1'b0;
         end
         if (tx_flit_sent && after_marker_r != '1) begin

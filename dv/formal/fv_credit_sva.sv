@@ -17,6 +17,7 @@ module fv_credit_sva
 );
 
   localparam int unsigned COUNT_W = 4;
+  localparam int unsigned AGE_W = $clog2(RESYNC_TIMEOUT);
   localparam logic [CREDIT_W-1:0] DEPTH = CREDIT_W'(BUF_DEPTH);
 
   // the marker the sender waits on, and the flits sent after it
@@ -26,8 +27,13 @@ module fv_credit_sva
   logic               rack_current;
   logic [COUNT_W-1:0] rack_after;
   logic [COUNT_W-1:0] rack_expect;
+  logic [  AGE_W-1:0] age_r;
+  logic               given_up;
 
   assign rack_current = i_rx_rack && outstanding_r && i_rx_rack_id == outstanding_id_r;
+
+  // given up in the last cycle of the sender's 1,024-cycle wait
+  assign given_up = outstanding_r && age_r == '1 && !rack_current;
   assign rack_after = after_marker_r + COUNT_W'(i_flit_sent);
   assign rack_expect = (COUNT_W'(i_rx_rack_free) > rack_after) ?
       COUNT_W'(i_rx_rack_free) - rack_after : '0;
@@ -37,7 +43,9 @@ module fv_credit_sva
       outstanding_r    <= 1'b0;
       outstanding_id_r <= 1'b0;
       after_marker_r   <= '0;
+      age_r            <= '0;
     end else begin
+      age_r <= i_marker_sent ? '0 : age_r + AGE_W'(outstanding_r);
       if (!i_rx_locked) begin
         outstanding_r <= 1'b0;
       end else if (i_marker_sent) begin
@@ -45,7 +53,7 @@ module fv_credit_sva
         outstanding_id_r <= o_marker_id;
         after_marker_r   <= '0;
       end else begin
-        if (rack_current || o_marker_req) begin
+        if (rack_current || given_up || o_marker_req) begin
           outstanding_r <= 1'b0;
         end
         if (i_flit_sent && after_marker_r != '1) begin
