@@ -1,14 +1,14 @@
 # credit counter and resync of one link direction, with an abstract buffer and
 # wires of six items that delay, reorder nothing and may lose any item.
-# Bounded proof: 16 steps from reset. PDR did not converge within 15 minutes.
+# Full proof by k-induction, helped by the h_* invariants of the harness.
 
 [tasks]
 prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 16
+prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 16
 

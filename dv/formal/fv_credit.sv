@@ -26,6 +26,7 @@ module fv_credit
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned TOTAL_W = 6;
   localparam int unsigned AGE_W = $clog2(RESYNC_TIMEOUT);
+  localparam logic [COUNT_W-1:0] FLITS_MAX = COUNT_W'(7);
   localparam logic [CREDIT_W-1:0] DEPTH = CREDIT_W'(BUF_DEPTH);
 
   typedef enum logic [2:0] {
@@ -409,6 +410,117 @@ module fv_credit
       a_stale_rack_ignored : assert (!stale_q || tx_credits == spent_q);
       a_rack_sets_count : assert (!match_q || COUNT_W'(tx_credits) == expect_q);
       a_total_after_resync : assert (!(clean_r && settled) || total == TOTAL_W'(BUF_DEPTH));
+    end
+  end
+
+  // Helper invariants for the induction. They name registers inside
+  // sbr_credit and must follow any change to them.
+
+  // the outstanding marker, its reply and the items on either side of it
+  logic                   marker_out;
+  logic                   marker_behind;
+  logic                   rack_pending_out;
+  logic                   rack_out;
+  logic                   rack_behind;
+  logic [RACK_FREE_W-1:0] rack_out_free;
+  logic [    COUNT_W-1:0] flits_ahead;
+  logic [    COUNT_W-1:0] flits_behind;
+  logic [    COUNT_W-1:0] tokens_ahead;
+  logic [    COUNT_W-1:0] tokens_behind;
+
+  always_comb begin
+    marker_out    = 1'b0;
+    marker_behind = 1'b0;
+    rack_out      = 1'b0;
+    rack_behind   = 1'b0;
+    rack_out_free = '0;
+    flits_ahead   = '0;
+    flits_behind  = '0;
+    tokens_ahead  = '0;
+    tokens_behind = '0;
+    for (int i = 0; i < WIRE_DEPTH; i++) begin
+      if (COUNT_W'(i) < forward_count_r) begin
+        if (forward_r[i].kind == ITEM_FLIT) begin
+          if (marker_out) begin
+            flits_behind = flits_behind + 1'b1;
+          end else begin
+            flits_ahead = flits_ahead + 1'b1;
+          end
+        end
+        if (forward_r[i].kind == ITEM_MARKER) begin
+          marker_behind = marker_behind || marker_out;
+          marker_out = marker_out || forward_r[i].id == outstanding_id_r;
+        end
+      end
+      if (COUNT_W'(i) < reverse_count_r) begin
+        if (reverse_r[i].kind == ITEM_TOKEN) begin
+          if (rack_out) begin
+            tokens_behind = tokens_behind + 1'b1;
+          end else begin
+            tokens_ahead = tokens_ahead + 1'b1;
+          end
+        end
+        if (reverse_r[i].kind == ITEM_RACK) begin
+          rack_behind = rack_behind || rack_out;
+          if (!rack_out && reverse_r[i].id == outstanding_id_r) begin
+            rack_out      = 1'b1;
+            rack_out_free = reverse_r[i].free;
+          end
+        end
+      end
+    end
+    rack_pending_out = u_rx.rack_pending_r && u_rx.rack_id_r == outstanding_id_r;
+  end
+
+  // credit sums while the marker, the pending RACK or the RACK is under way
+  logic [TOTAL_W-1:0] credits_wide;
+  logic [TOTAL_W-1:0] after_wide;
+  logic [TOTAL_W-1:0] held;
+  logic [TOTAL_W-1:0] marker_sum;
+  logic [TOTAL_W-1:0] pending_spend;
+  logic [TOTAL_W-1:0] pending_sum;
+  logic [TOTAL_W-1:0] rack_spend;
+  logic [TOTAL_W-1:0] rack_sum;
+  logic [TOTAL_W-1:0] base;
+  logic [COUNT_W-1:0] flits_capped;
+
+  assign credits_wide = TOTAL_W'(tx_credits);
+  assign after_wide = TOTAL_W'(after_marker_r);
+  assign held = TOTAL_W'(occupancy_r) + TOTAL_W'(owed_r);
+  assign marker_sum = credits_wide + TOTAL_W'(flits_ahead) + held + TOTAL_W'(tokens_in_flight)
+      + after_wide;
+  assign pending_spend = credits_wide + TOTAL_W'(tokens_in_flight) + after_wide;
+  assign pending_sum = TOTAL_W'(in_flight) + held + TOTAL_W'(u_rx.rack_free_r);
+  assign rack_spend = credits_wide + TOTAL_W'(tokens_ahead) + after_wide;
+  assign rack_sum = TOTAL_W'(in_flight) + held + TOTAL_W'(tokens_behind) + TOTAL_W'(rack_out_free);
+  assign base = TOTAL_W'(BUF_DEPTH) + after_wide;
+  assign flits_capped = (after_marker_r > FLITS_MAX) ? FLITS_MAX : after_marker_r;
+
+  always_comb begin
+    if (rst_n) begin
+      h_wires : assert (forward_count_r <= WIRE_DEPTH && reverse_count_r <= WIRE_DEPTH);
+      h_one_resync : assert (!(u_tx.marker_req_r && u_tx.waiting_r));
+      h_waiting : assert (outstanding_r == u_tx.waiting_r);
+      h_sender :
+      assert (!outstanding_r || u_tx.id_r == outstanding_id_r && u_tx.timer_r == age_r
+          && COUNT_W'(u_tx.flits_r) == flits_capped);
+      h_marker_last : assert (!(outstanding_r && marker_out && marker_behind));
+      h_reply_last :
+      assert (!(outstanding_r && (rack_pending_out || rack_out) && marker_in_flight));
+      h_rack_last : assert (!(outstanding_r && rack_out && (u_rx.rack_pending_r || rack_behind)));
+      h_marker_sum :
+      assert (!(outstanding_r && marker_out) || marker_sum <= TOTAL_W'(BUF_DEPTH)
+          && flits_behind <= after_marker_r
+          && (loss_since_marker_r || flits_behind == after_marker_r));
+      h_pending_sum :
+      assert (!(outstanding_r && rack_pending_out) || pending_spend <= TOTAL_W'(u_rx.rack_free_r)
+          && pending_sum <= base && (loss_since_marker_r || pending_sum == base));
+      h_rack_sum :
+      assert (!(outstanding_r && rack_out) || rack_spend <= TOTAL_W'(rack_out_free)
+          && rack_sum <= base && (loss_since_marker_r || rack_sum == base));
+      h_clean_idle :
+      assert (!(clean_r && !outstanding_r && !tx_marker_req)
+          || !marker_in_flight && !rack_in_flight && !u_rx.rack_pending_r);
     end
   end
 
