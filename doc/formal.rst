@@ -3,7 +3,7 @@ Formal checks
 
 Eight units are proved with SymbiYosys at small sizes: the receive buffer, the credit counter with its resync, the command router, the response merge, the staging store, the commit engine, the repair chain engine and the sequencer. Each proof is a harness in ``dv/formal/`` that instantiates the unit, constrains its inputs as its neighbours drive them and checks it against a small model written from the interface specification. The harnesses use immediate assertions only, because the formal flow takes no sequence operators. The formal front end defines ``SYNTHESIS``, so the units' own concurrent assertions are not read. A harness picks a free value that must stay constant (a tracked word, for example) as an input that is assumed equal to its value in the cycle before, because the front end ignores the ``anyconst`` attribute. ``make formal`` runs every ``.sby`` file in ``dv/formal/`` in ``build/formal/`` and fails on a failed assertion, an unreached cover point, an undecided proof or a missing tool.
 
-Each ``prove`` task is a full proof with the PDR engine of ABC unless the results table says otherwise. Each ``cover`` task is a bounded search with Yices that reaches every cover point of the harness, so no property holds only because its assumptions leave nothing to check. Run times are the wall-clock times of one run of ``make formal``, which took 75 s in all for the first four jobs. The four newer jobs were timed in a run on a machine shared with simulation builds, in which ``fv_credit`` took 6.5 minutes and all eight jobs 17 minutes, so their times are upper bounds. The jobs are independent, and ``make -j formal`` runs them side by side.
+Each ``prove`` task is a full proof with the PDR engine of ABC unless the results table says otherwise. Each ``cover`` task is a bounded search with Yices that reaches every cover point of the harness, so no property holds only because its assumptions leave nothing to check. Run times are the wall-clock times of one run of ``make formal``, which took 75 s in all for the first four jobs. The four newer jobs were timed in a run on a machine shared with simulation builds, so their times are upper bounds. The jobs are independent, and ``make -j formal`` runs them side by side.
 
 The properties are written again as concurrent assertions in checker modules (``fv_*_sva.sv``) that are bound into the unit testbenches. The checkers keep the models of the harnesses and take their free choices from a fixed pseudo-random sequence. They leave out ``a_no_grant_in_reset``, ``a_one_strobe``, ``a_write_complete``, ``a_busy_until_done``, both ``a_quiet_reset`` and ``a_off_no_update``, and the credit checker holds only the properties of one instance, as described below.
 
@@ -55,7 +55,7 @@ Receive buffer
 Credit counter and resync
 -------------------------
 
-``fv_credit`` holds two ``sbr_credit`` instances for one direction of a hop: the sender half of one and the receiver half of the other, so the owed tokens and the RACK reply are the real logic. The receive buffer is a counter read at free times, and a complete flit may also be discarded with a token returned. Each wire is an in-order queue of six items that moves its head at free times and may lose it. The sender starts a flit only when ``o_credit_ok`` is high, starts a marker only when ``o_marker_req`` is high, and does one of flit, marker or packet end per cycle, as the send path does. Framing errors at either end, RREQ, the 16th packet and loss of receive lock at the sender happen at free times. The timers count their full 1,024 cycles, so the bounded proof below does not reach the starvation and retry timeouts. Loss of receive lock gives up a marker at once and covers the stale RACK instead.
+``fv_credit`` holds two ``sbr_credit`` instances for one direction of a hop: the sender half of one and the receiver half of the other, so the owed tokens and the RACK reply are the real logic. The receive buffer is a counter read at free times, and a complete flit may also be discarded with a token returned. Each wire is an in-order queue of six items that moves its head at free times and may lose it. The sender starts a flit only when ``o_credit_ok`` is high, starts a marker only when ``o_marker_req`` is high, and does one of flit, marker or packet end per cycle, as the send path does. Framing errors at either end, RREQ, the 16th packet and loss of receive lock at the sender happen at free times. The timers count their full 1,024 cycles, and the proof by induction covers every state reached after any number of cycles, the starvation and retry timeouts included. The harness counts the wait of the outstanding marker itself. The sender gives a marker up in the 1,024th cycle after it, so a RACK that arrives one cycle later is stale. Loss of receive lock gives up a marker at once.
 
 Because the resync id has one bit, a marker can be told only from the one before it. The harness therefore starts no marker while a marker or RACK with the same id is still in flight, which the line guarantees because a RACK returns, or is lost, within the 1,024-cycle retry timeout and the 256-cycle loss of lock.
 
@@ -79,7 +79,29 @@ C + I + O + U + T counts the sender's credits, the flits on the wire, the occupi
    * - ``a_owed_model``
      - the owed tokens follow the specification: one per freed slot and per discarded flit, one less per TOKEN sent, cleared by a marker except for a slot read in the marker's cycle
 
-The simulation checker bound into ``sbr_credit`` holds the properties of one instance (``a_credits_bound``, ``a_stale_rack_ignored``, ``a_rack_sets_count`` and a flit started only with ``o_credit_ok``). The sum needs both ends of a hop and is checked by the proof alone.
+The proof is by k-induction at depth 1 with Bitwuzla. Without help, k-induction fails up to 24 steps on states that cannot be reached, for example a RACK on the wire whose free count exceeds what the buffer and the flits sent after its marker account for, next to a second reply with the same id still pending at the receiver. The helper assertions below exclude such states and are proved with the rest. They name registers inside ``sbr_credit`` (``waiting_r``, ``id_r``, ``timer_r``, ``flits_r`` and ``marker_req_r`` of the sender, ``rack_pending_r``, ``rack_id_r`` and ``rack_free_r`` of the receiver), so they must follow any change to them. In the table, n counts the flits started after the outstanding marker, f is the free count of its RACK, and I_a and T_a count the flits ahead of the marker and the tokens ahead of the RACK on their wires, I_b and T_b those behind. Where a sum is marked (equal), its two sides are equal as long as nothing has been lost since the marker was sent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - helper
+     - invariant
+   * - ``h_wires``
+     - neither wire holds more than six items
+   * - ``h_one_resync``, ``h_waiting``, ``h_sender``
+     - the sender never waits on a marker with a new one requested, waits exactly while the harness has a marker outstanding, and then holds its id, its age in cycles and n (capped at 7)
+   * - ``h_marker_last``, ``h_reply_last``, ``h_rack_last``
+     - no marker travels behind the outstanding one, none is in flight once its RACK is pending or sent, and once its RACK is sent no other RACK is pending or behind it
+   * - ``h_marker_sum``
+     - while the marker is on the wire, C + I_a + O + U + T + n is at most 4, and I_b is at most n (equal)
+   * - ``h_pending_sum``
+     - while its RACK is pending, C + T + n is at most f, and I + O + U + f is at most 4 + n (equal)
+   * - ``h_rack_sum``
+     - while its RACK is on the wire, C + T_a + n is at most f, and I + O + U + T_b + f is at most 4 + n (equal)
+   * - ``h_clean_idle``
+     - after a clean resync, with no marker outstanding or requested, no marker or RACK is in flight or pending
+
+The simulation checker bound into ``sbr_credit`` holds the properties of one instance (``a_credits_bound``, ``a_stale_rack_ignored``, ``a_rack_sets_count`` and a flit started only with ``o_credit_ok``) and the same count of the marker's wait. The sum needs both ends of a hop and is checked by the proof alone, as are the helpers.
 
 Router and response merge
 -------------------------
@@ -232,9 +254,9 @@ Results
      - 15 s
    * - ``fv_credit``
      - depth 4, wires of 6 items
-     - bounded, 16 steps from reset (Bitwuzla)
-     - no failure, covers reached in 5 to 11 steps
-     - 50 s
+     - k-induction, full, depth 1 (Bitwuzla)
+     - proved, covers reached in 5 to 11 steps
+     - 27 s
    * - ``fv_router``
      - 34-bit flits
      - PDR, full
@@ -266,4 +288,4 @@ Results
      - proved, covers reached in 3 to 21 steps
      - 24 s
 
-The credit proof is bounded because PDR did not converge on it: runs with wires of six and of four items were stopped after 12 to 15 minutes without a result, and k-induction fails up to 24 steps on states that cannot be reached. Sixteen steps cover a marker, its RACK and a full buffer with tokens crossing the marker, and a stale RACK after a loss of lock. Each harness was also run against a unit with one line changed (the retag slot of the buffer, the freed-slot pulse, the route release of the router, the round robin of the merge and the id check of the RACK), and each change was caught. The same was done for the new jobs with a bounded run: the update pulse not withdrawn on a stop in the commit engine (``a_update_not_stopped``), the update given without the check in the chain engine (``a_update_checked``, ``a_ok_updated``), the command engine granted over the commit engine (``a_one_owner_1``) and the acknowledge held without power (``a_ack_needs_request``) were all caught. Removing the final-state condition from memory-ready is not caught, because the sequencer reaches the ready state only with final states, so the condition is redundant.
+The credit proof relies on its helper invariants, because PDR did not converge on it: runs with wires of six and of four items were stopped after 12 to 15 minutes without a result. The time of ``fv_credit`` is that of ``make formal-fv_credit`` alone on a machine shared with other jobs (23 to 27 s in two runs). The induction takes 5 to 9 s of it, and the cover task runs beside it for the rest. Each harness was also run against a unit with one line changed (the retag slot of the buffer, the freed-slot pulse, the route release of the router, the round robin of the merge and the id check of the RACK), and each change was caught. The same was done for the new jobs with a bounded run: the update pulse not withdrawn on a stop in the commit engine (``a_update_not_stopped``), the update given without the check in the chain engine (``a_update_checked``, ``a_ok_updated``), the command engine granted over the commit engine (``a_one_owner_1``) and the acknowledge held without power (``a_ack_needs_request``) were all caught. The full credit proof fails its induction when the owed tokens are kept at a marker (``a_owed_model``), when the flit of the RACK cycle is left out of n (``a_rack_sets_count``), when the RACK reports one free slot too many (``h_pending_sum``) and when a marker is given up one cycle early (``h_waiting``). Removing the clamp of ``min(C + 1, 4)`` is not caught, because the model's wires lose symbols but never forge a TOKEN, so a TOKEN never finds C at 4. Removing the final-state condition from memory-ready is not caught, because the sequencer reaches the ready state only with final states, so the condition is redundant.

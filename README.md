@@ -100,7 +100,7 @@ Figures of this release, each from the make target named.
 | segment pins quiet after a power-off request or a watchdog expiry in mid-commit | within 64 cycles | 5 cycles after power-off, 3 after the expiry | `make test` (`chain_shift_dr5`, `chain_mem_watchdog_commit`) |
 | REG_READ latency from the first START bit to the last END bit | none set | 1,578 cycles through one hop, 2,232 through two, 3,002 through three | `make test` (`chain_latency`) |
 | line and branch coverage of `rtl/`, six exclusions with reasons | 90% or more | 1,414 of 1,414 lines (100.0%), 728 of 730 branches (99.7%) | `make coverage` |
-| formal proofs | pass | 8 jobs pass, the credit counter bounded to 16 steps | `make formal` |
+| formal proofs | pass | 8 jobs pass, all full proofs (the credit counter by k-induction in 27 s) | `make formal` |
 | mutants killed | all, at most two waived | 37 rows, all killed, none waived | `make mutants` |
 
 `make test` makes 229 runs: the 75 unit and link port tests under both
@@ -126,7 +126,7 @@ Flip-flops by unit in the default build (`make synth`):
 
 | issue | reason |
 | --- | --- |
-| the formal proof of the credit counter is bounded to 16 steps, and the Murphi credit model uses a two-flit buffer | full proofs did not finish; see `doc/formal.rst` and `doc/protocol_models.rst` |
+| the Murphi credit model uses a two-flit buffer, and the formal credit proof assumes that a marker id is not reused while its marker or RACK is in flight and lets its wires lose symbols but never forge one | the search at depth 4 did not finish (`doc/protocol_models.rst`); the assumption and the wire model are given in `doc/formal.rst` |
 | the worst path before placement is a data path; the reset paths are left untimed until placement buffers the reset net, and place and route is not yet part of the flow | `syn/sbr_top_synth.sdc` gives the reason; `make pnr` is not built |
 | the chain tests run in the second simulator only under `make test`, and 56 of the 79 only there, from unknown values rather than a random two-state start | the open simulator runs the chain testbench 8 to 20 times slower; `make coverage` runs the other 23 in it from a random start (see `doc/verification.rst`) |
 | `chain_shift_random_2` fails in the second simulator and is listed in `dv/tests/known_failures.list` | the tester model loses its receive lock once after a broken answer and aborts the command it is sending, and the random test waits for that command's answer instead of sending it again; a testbench weakness, no hub defect was found behind it |
