@@ -40,4 +40,4 @@ clean:
 	rm -rf $(BUILD)
 
 mutants: tool-check
-	python3 dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --driver $(MUTANT_DRIVER)
+	python3 dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants --driver $(MUTANT_DRIVER) $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))

@@ -84,6 +84,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--ids", help="comma-separated rows to run (M53,M54) or a range (M53-M66); all enabled rows if not given")
     options = parser.parse_args()
 
     enabled = {line.split()[0] for line in (ROOT / options.enabled).read_text().splitlines()
@@ -98,6 +99,16 @@ def main():
         print("more than two waived mutants")
         return 1
     rows = [row for row in table_rows(ROOT / options.table) if row["file"] in enabled]
+    if options.ids:
+        wanted = set()
+        for item in options.ids.split(","):
+            first, _, last = item.strip().partition("-")
+            wanted.update(range(int(first[1:]), int((last or first)[1:]) + 1))
+        known = {int(row["id"][1:]) for row in rows}
+        if not wanted <= known:
+            print("not an enabled row: " + " ".join(f"M{ident:02d}" for ident in sorted(wanted - known)))
+            return 1
+        rows = [row for row in rows if int(row["id"][1:]) in wanted]
     if not rows:
         print("no mutant enabled")
         return 1
