@@ -44,7 +44,9 @@ Testbenches
        error, CRC error and stomped packet. Directed cases for lock and loss of lock, symbols
        inside flits, violations and parity errors, length above 8, symbols
        after the trailer, stray bits and a full buffer, then a sweep of
-       half-bit flips and random noise.
+       half-bit flips and random noise. Symbols, packets and noise are run
+       again at -2% and +2% with every edge delayed by a random part of one
+       sender cycle, the jitter the specification allows.
    * - ``tb_rx_fifo``
      - ``sbr_rx_fifo``
      - Cycle model of the buffer, with every flit written bit by bit into its

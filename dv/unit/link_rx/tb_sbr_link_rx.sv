@@ -545,6 +545,18 @@ module tb_sbr_link_rx;
     send_symbol(SYM_END);
   endfunction
 
+  // edge jitter, from its own generator so the packet stream stays the same
+  real jitter_ns;
+  real edge_shift_ns;
+  int unsigned jitter_state = 32'h2545_f491;
+
+  function automatic int unsigned jitter_rnd();
+    jitter_state = jitter_state ^ (jitter_state << 13);
+    jitter_state = jitter_state ^ (jitter_state >> 17);
+    jitter_state = jitter_state ^ (jitter_state << 5);
+    return jitter_state;
+  endfunction
+
   // line driver with its own bit clock
   // The half-bit delay is real-valued and never zero.
   /* verilator lint_off ZERODLY */
@@ -581,8 +593,15 @@ module tb_sbr_link_rx;
               flip_next = 1'b0;
               flips++;
             end
-            rx = level;
-            #(half_ns);
+            if (jitter_ns > 0.0) begin
+              edge_shift_ns = jitter_ns * real'(jitter_rnd() % 1000) / 1000.0;
+              #(edge_shift_ns);
+              rx = level;
+              #(half_ns - edge_shift_ns);
+            end else begin
+              rx = level;
+              #(half_ns);
+            end
           end
           ITEM_FULL_ON, ITEM_FULL_OFF: begin
             m_full     = (item == ITEM_FULL_ON);
@@ -1222,6 +1241,20 @@ module tb_sbr_link_rx;
     checkpoint("recovery after noise");
   endtask
 
+  // every edge late by up to one sender cycle, on top of the rate offset
+  task automatic run_jitter(real offset, string rate);
+    restart_line(offset);
+    jitter_ns = half_ns / CYCLES_PER_HALF;
+    send_symbol(SYM_IDLE);
+    send_symbol(SYM_IDLE);
+    checkpoint("relock with jitter");
+    test_symbols();
+    test_packets();
+    run_noise(NOISE_PACKETS);
+    jitter_ns = 0.0;
+    $display("jitter cases done at %s", rate);
+  endtask
+
   // watchdog
   int cycles;
   always @(posedge clk) begin
@@ -1244,6 +1277,7 @@ module tb_sbr_link_rx;
     cycles    = 0;
     flips     = 0;
     flip_ppm  = 0;
+    jitter_ns = 0.0;
     pc_open   = 1'b0;
     pc_next   = 0;
     pc_good   = 0;
@@ -1273,6 +1307,9 @@ module tb_sbr_link_rx;
     run_directed("+2% rate");
     run_flip_sweep();
     run_noise(NOISE_PACKETS);
+
+    run_jitter(-0.02, "-2% rate");
+    run_jitter(0.02, "+2% rate");
 
     if (errors == 0 && checks > 0) begin
       $display("PASS %s", test_name);
