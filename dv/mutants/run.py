@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Applies each mutant of the table to a copy of rtl/ and runs its test there; a mutant must fail it."""
+"""Applies each mutant of the table to a copy of rtl/ and runs its test there; a mutant must fail it or be proved equivalent."""
 
 import argparse
 import concurrent.futures
@@ -72,7 +72,28 @@ def run_one(row, driver, build_root, timeout):
     (work / "run.log").write_text(output)
     passed = result.returncode == 0 and re.search(rf"^PASS {re.escape(label)}\b", output, re.M) \
         and not re.search(r"^FAIL\b", output, re.M)
-    return row["id"], "survived" if passed else "killed", ""
+    if not passed:
+        return row["id"], "killed", ""
+    proof = ROOT / "dv/mutants/proofs" / f"{row['id']}.eqy"
+    if proof.exists():
+        return (row["id"],) + prove(proof, work, timeout)
+    return row["id"], "survived", ""
+
+
+# a survivor with a proof file is checked for equivalence with the design, which gold/ links to
+def prove(proof, work, timeout):
+    (work / "gold").symlink_to(ROOT / "rtl")
+    try:
+        result = subprocess.run(["eqy", "-j", "1", "-f", "-d", "eqy", str(proof)], cwd=work,
+                                capture_output=True, text=True, timeout=timeout)
+    except FileNotFoundError:
+        return "error", "eqy not found"
+    except subprocess.TimeoutExpired:
+        return "error", f"proof time-out after {timeout} s"
+    (work / "proof.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", result.stdout):
+        return "equivalent", f"proved by {proof.relative_to(ROOT)}"
+    return "survived", f"proof failed, see {work / 'proof.log'}"
 
 
 def main():
@@ -124,13 +145,17 @@ def main():
         outcome, note = results[row["id"]]
         if outcome == "killed":
             continue
+        if outcome == "equivalent":
+            print(f"{row['id']} equivalent, {note}")
+            continue
         if outcome == "survived" and row["id"] in waived:
             print(f"{row['id']} survived, waived: {waived[row['id']]}")
             continue
         bad += 1
         print(f"{row['id']} {outcome}: {row['file']}:{row['line']} {row['old']} -> {row['new']} ({row['test']}) {note}")
     killed = sum(1 for outcome, _ in results.values() if outcome == "killed")
-    print(f"mutants: {killed} killed, {bad} not killed")
+    proved = sum(1 for outcome, _ in results.values() if outcome == "equivalent")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {bad} not killed")
     return 1 if bad else 0
 
 
