@@ -121,15 +121,21 @@ def main():
         return 1
     rows = [row for row in table_rows(ROOT / options.table) if row["file"] in enabled]
     if options.ids:
-        wanted = set()
+        known = {int(row["id"][1:]) for row in rows}
+        named = set()
+        spans = []
         for item in options.ids.split(","):
             first, _, last = item.strip().partition("-")
-            wanted.update(range(int(first[1:]), int((last or first)[1:]) + 1))
-        known = {int(row["id"][1:]) for row in rows}
-        if not wanted <= known:
-            print("not an enabled row: " + " ".join(f"M{ident:02d}" for ident in sorted(wanted - known)))
+            if last:
+                spans.append((int(first[1:]), int(last[1:])))
+            else:
+                named.add(int(first[1:]))
+        # a range may span ids that left the table, a named id must be there
+        if not named <= known:
+            print("not an enabled row: " + " ".join(f"M{ident:02d}" for ident in sorted(named - known)))
             return 1
-        rows = [row for row in rows if int(row["id"][1:]) in wanted]
+        rows = [row for row in rows if int(row["id"][1:]) in named
+                or any(low <= int(row["id"][1:]) <= high for low, high in spans)]
     if not rows:
         print("no mutant enabled")
         return 1
