@@ -628,3 +628,111 @@ says so.
        failure and fallback: ``unit_memctl_reload``. Expiry:
        ``unit_memctl_watchdog``, ``unit_memctl_power``. Power-off: every
        ``unit_memctl`` test. Start bit: ``unit_memctl_boot``
+
+Mutants
+-------
+
+A mutant is a deliberate one-line fault. ``dv/mutants/run.py`` applies it to
+a copy of ``rtl/`` under ``build/mutants/`` and never to the design.
+``dv/mutants/mutants.tsv`` holds one row per mutant with its id, file, line,
+operator, old and new text, and the test that must fail on it.
+
+The rows are drawn by ``dv/mutants/draw.py``. It lists every line of the
+given files that one of a fixed list of operators applies to, leaving out
+declarations and assertions, and uses the first operator in the list that
+applies. The operators are, in order: ``==`` to ``!=``, ``!=`` to ``==``,
+``&&`` to ``||``, ``||`` to ``&&``, ``+`` to ``-``, ``-`` to ``+``, ``<`` to
+``<=``, ``>`` to ``>=``, ``1'b1`` to ``1'b0``, ``1'b0`` to ``1'b1``, a
+dropped ``!``, a dropped ``~``, ``&`` to ``|``, ``|`` to ``&`` and a negated
+``if`` condition. A line with a condition, a comparison, a state or a
+handshake name is a control line, and the others are data lines. Half of the
+rows are drawn from each kind with ``shuf`` on a fixed seed. With
+``--per-file`` the count is drawn from every file on its own, so that no unit
+is left without a row. Ids continue from the highest one in the table.
+
+The table is committed before its rows are run, and later draws only add
+rows. A row leaves the table only when its mutant does not build or its line
+has gone, so the ids have gaps. A new row takes the test that
+``dv/mutants/tests.map`` names for its file, and a file's rows run in
+``make mutants`` once the file is listed in ``dv/mutants/enabled.list``.
+``MUTANT_IDS`` selects rows, for example ``make mutants MUTANT_IDS=M53-M66``.
+
+Each mutant is built and its test run in the second simulator with the plus
+arguments and seed of its entry in the regression list. A mutant is killed
+when its test does not pass, whether from a failed check or from the
+testbench's cycle watchdog. A build error or the wall-clock time-out of 600 s is an
+error and not a kill. A survivor that has a proof in ``dv/mutants/proofs/``
+is proved equivalent to the design by eqy in the same run. Any other survivor
+fails the target unless ``dv/mutants/waivers.tsv`` names it with a reason,
+and at most two may be waived.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - value
+   * - rows
+     - 51 (M01 to M66), 27 on control lines
+   * - killed
+     - 50
+   * - proved equivalent
+     - 1 (M56)
+   * - waived
+     - none
+   * - wall time with two jobs
+     - 210 s for all rows, against 183 s for M01 to M52 alone. M53 to M66
+       alone take 51 s, most of it the proof of M56
+
+.. list-table:: Tests that kill the rows
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - rows
+   * - ``unit_link_rx``
+     - M48, M52, M63, M64, M65, M66
+   * - ``unit_rx_fifo``
+     - M47, M50
+   * - ``unit_credit``
+     - M20, M26
+   * - ``unit_router``
+     - M57, M58, M59, M60
+   * - ``unit_engine``
+     - M10, M19, M53, M54, M55
+   * - ``unit_shift_random``
+     - M31, M32, M33, M34, M61, M62
+   * - ``unit_bist_random``
+     - M35, M36, M37, M38
+   * - ``unit_memctl_all``
+     - M39 to M46
+   * - ``link_noise_3``
+     - M01, M07, M12, M15, M49
+   * - ``link_random_fast``
+     - M11, M14, M23, M25, M51
+   * - ``link_token_mid``
+     - M04
+   * - ``link_model_c3``
+     - M06
+   * - ``link_lost_rack``
+     - M17
+
+M59 keeps the response merge from ever granting a waiting packet, and
+``unit_router`` ends on its cycle watchdog. M64 keeps the Manchester receiver
+from ever taking its late-drift phase correction. It survived ``unit_link_rx`` until the testbench ran its symbols, packets and
+noise with edge jitter. It is now killed at +2% with jitter by a lost symbol
+and a framing error, and ``link_random_jitter`` fails on it as well.
+
+M56 sets the reset value of ``fetched_r`` in ``sbr_iae_resp`` to 1. Every use
+of ``fetched_r`` is qualified by a non-empty response queue, and the queue is
+empty during reset and in the first cycle after it, where ``fetched_r`` is
+loaded with a read request that cannot be made. The mutant therefore agrees
+with the design on every output from reset on, and no test can kill it.
+``dv/mutants/proofs/M56.eqy`` proves this. Both sides start from the state
+after one reset cycle, which a short simulation writes back as initial
+values. ``fetched_r`` and ``count_r`` are left unmatched, so they fall in
+one partition, which needs a sequential proof and gets it from PDR. The same
+proof fails on M55, which changes the read request itself.

@@ -101,7 +101,7 @@ Figures of this release, each from the make target named.
 | REG_READ latency from the first START bit to the last END bit | none set | 1,578 cycles through one hop, 2,232 through two, 3,002 through three | `make test` (`chain_latency`) |
 | line and branch coverage of `rtl/`, six exclusions with reasons | 90% or more | 1,414 of 1,414 lines (100.0%), 728 of 730 branches (99.7%) | `make coverage` |
 | formal proofs | pass | 8 jobs pass, the credit counter bounded to 16 steps | `make formal` |
-| mutants killed | all, at most two waived | 37 rows, all killed, none waived | `make mutants` |
+| mutants killed | all, at most two waived | 51 rows: 50 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
 
 `make test` makes 229 runs: the 75 unit and link port tests under both
 simulators and the 79 chain tests under the second one, with one known failure
