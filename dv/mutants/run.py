@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Applies each mutant of the table to a copy of rtl/ and runs its test there; a mutant must fail it."""
+"""Applies each mutant of the table to a copy of rtl/ and runs its test there; a mutant must fail it or be proved equivalent."""
 
 import argparse
 import concurrent.futures
@@ -72,7 +72,28 @@ def run_one(row, driver, build_root, timeout):
     (work / "run.log").write_text(output)
     passed = result.returncode == 0 and re.search(rf"^PASS {re.escape(label)}\b", output, re.M) \
         and not re.search(r"^FAIL\b", output, re.M)
-    return row["id"], "survived" if passed else "killed", ""
+    if not passed:
+        return row["id"], "killed", ""
+    proof = ROOT / "dv/mutants/proofs" / f"{row['id']}.eqy"
+    if proof.exists():
+        return (row["id"],) + prove(proof, work, timeout)
+    return row["id"], "survived", ""
+
+
+# a survivor with a proof file is checked for equivalence with the design, which gold/ links to
+def prove(proof, work, timeout):
+    (work / "gold").symlink_to(ROOT / "rtl")
+    try:
+        result = subprocess.run(["eqy", "-j", "1", "-f", "-d", "eqy", str(proof)], cwd=work,
+                                capture_output=True, text=True, timeout=timeout)
+    except FileNotFoundError:
+        return "error", "eqy not found"
+    except subprocess.TimeoutExpired:
+        return "error", f"proof time-out after {timeout} s"
+    (work / "proof.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", result.stdout):
+        return "equivalent", f"proved by {proof.relative_to(ROOT)}"
+    return "survived", f"proof failed, see {work / 'proof.log'}"
 
 
 def main():
@@ -84,6 +105,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--ids", help="comma-separated rows to run (M53,M54) or a range (M53-M66); all enabled rows if not given")
     options = parser.parse_args()
 
     enabled = {line.split()[0] for line in (ROOT / options.enabled).read_text().splitlines()
@@ -98,6 +120,22 @@ def main():
         print("more than two waived mutants")
         return 1
     rows = [row for row in table_rows(ROOT / options.table) if row["file"] in enabled]
+    if options.ids:
+        known = {int(row["id"][1:]) for row in rows}
+        named = set()
+        spans = []
+        for item in options.ids.split(","):
+            first, _, last = item.strip().partition("-")
+            if last:
+                spans.append((int(first[1:]), int(last[1:])))
+            else:
+                named.add(int(first[1:]))
+        # a range may span ids that left the table, a named id must be there
+        if not named <= known:
+            print("not an enabled row: " + " ".join(f"M{ident:02d}" for ident in sorted(named - known)))
+            return 1
+        rows = [row for row in rows if int(row["id"][1:]) in named
+                or any(low <= int(row["id"][1:]) <= high for low, high in spans)]
     if not rows:
         print("no mutant enabled")
         return 1
@@ -113,13 +151,17 @@ def main():
         outcome, note = results[row["id"]]
         if outcome == "killed":
             continue
+        if outcome == "equivalent":
+            print(f"{row['id']} equivalent, {note}")
+            continue
         if outcome == "survived" and row["id"] in waived:
             print(f"{row['id']} survived, waived: {waived[row['id']]}")
             continue
         bad += 1
         print(f"{row['id']} {outcome}: {row['file']}:{row['line']} {row['old']} -> {row['new']} ({row['test']}) {note}")
     killed = sum(1 for outcome, _ in results.values() if outcome == "killed")
-    print(f"mutants: {killed} killed, {bad} not killed")
+    proved = sum(1 for outcome, _ in results.values() if outcome == "equivalent")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {bad} not killed")
     return 1 if bad else 0
 
 
