@@ -1,0 +1,165 @@
+#!/usr/bin/env python3
+"""Reads the OpenROAD flow's reports of one layout, prints its figures and
+fails on a timing, routing or constraint miss, or on a report it can't read."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CLOCK_PERIOD_PS = 2083.0
+CORNERS = ("WC", "BC")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_text(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def read_metrics(path, keys):
+    try:
+        metrics = json.loads(read_text(path))
+    except json.JSONDecodeError as error:
+        raise ReportError(f"{path}: {error}") from error
+    missing = [key for key in keys if key not in metrics]
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(missing)}")
+    return metrics
+
+
+def clock_period(sdc_text):
+    periods = re.findall(r"^create_clock\b.*-period\s+([0-9.]+)", sdc_text, re.M)
+    if len(periods) != 1:
+        raise ReportError(f"expected one create_clock in the final SDC, found {len(periods)}")
+    return float(periods[0])
+
+
+def split_sections(text):
+    sections = {}
+    name = None
+    for line in text.splitlines():
+        if line.startswith("== "):
+            name = line[3:].strip()
+            sections[name] = []
+        elif name is not None:
+            sections[name].append(line)
+        elif line.strip():
+            raise ReportError(f"line before the first section: {line!r}")
+    return sections
+
+
+def section(sections, name):
+    if name not in sections:
+        raise ReportError(f"no section '{name}' in the final checks report")
+    return sections[name]
+
+
+def group_slack(lines, name):
+    slacks = []
+    for line in lines:
+        match = re.match(r"^clk\s+(-?[0-9.]+)\s*$", line)
+        if match:
+            slacks.append(float(match.group(1)))
+    if len(slacks) != 1:
+        raise ReportError(f"section '{name}': expected one slack of clock clk, found {len(slacks)}")
+    return slacks[0]
+
+
+def drc_count(text):
+    return len(re.findall(r"^\s*violation type:", text, re.M))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("work", type=Path, help="the flow's WORK_HOME")
+    parser.add_argument("design", nargs="?", default="sbr_top")
+    parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--variant", default="base")
+    args = parser.parse_args()
+
+    subdir = Path(args.platform) / args.design / args.variant
+    logs = args.work / "logs" / subdir
+    reports = args.work / "reports" / subdir
+    results = args.work / "results" / subdir
+
+    figures = []
+    misses = []
+
+    def figure(name, value, ok=True):
+        figures.append((name, value))
+        if not ok:
+            misses.append(name)
+
+    try:
+        period = clock_period(read_text(results / "6_final.sdc"))
+        figure("clock period", f"{period:g} ps", period == CLOCK_PERIOD_PS)
+
+        finish = read_metrics(
+            logs / "6_report.json",
+            [
+                "finish__design__core__area",
+                "finish__design__instance__utilization",
+                "finish__design__instance__count__stdcell",
+                "finish__design__instance__count__macros",
+            ],
+        )
+        figure("core area", f"{finish['finish__design__core__area']:.1f} um2")
+        figure("utilization", f"{100 * finish['finish__design__instance__utilization']:.1f} %")
+        figure("cells after layout", f"{finish['finish__design__instance__count__stdcell']} (without fill)")
+        figure("macros", f"{finish['finish__design__instance__count__macros']}")
+
+        checks = split_sections(read_text(reports / "6_finish_checks.rpt"))
+        for corner in CORNERS:
+            for delay, label in (("max", "setup"), ("min", "hold")):
+                name = f"slack {corner} {delay}"
+                slack = group_slack(section(checks, name), name)
+                figure(f"worst {label} slack {corner}", f"{slack:.2f} ps", slack >= 0.0)
+
+        route = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+        violations = route["detailedroute__route__drc_errors"]
+        listed = drc_count(read_text(reports / "5_route_drc.rpt"))
+        if listed != violations:
+            raise ReportError(f"router DRC report lists {listed} violations, its metric says {violations}")
+        figure("router DRC violations", f"{violations}", violations == 0)
+
+        wiring = section(checks, "wiring")
+        counts = {}
+        for line in wiring:
+            match = re.match(r"^(signal nets|unrouted nets) ([0-9]+)$", line)
+            if match:
+                counts[match.group(1)] = int(match.group(2))
+            elif line.strip():
+                raise ReportError(f"section 'wiring': unparsed line {line!r}")
+        if set(counts) != {"signal nets", "unrouted nets"}:
+            raise ReportError("section 'wiring': net counts missing")
+        figure("unrouted nets", f"{counts['unrouted nets']} of {counts['signal nets']}",
+               counts["unrouted nets"] == 0)
+
+        section(checks, "end check_setup")
+        gaps = [line for line in section(checks, "check_setup") if line.strip()]
+        figure("constraint gaps", f"{len(gaps)}", not gaps)
+        for line in gaps:
+            print(f"check_setup: {line}")
+    except ReportError as error:
+        for name, value in figures:
+            print(f"{name:24s}{value}")
+        print(f"layout check: {error}")
+        return 1
+
+    for name, value in figures:
+        print(f"{name:24s}{value}")
+    if misses:
+        print(f"layout check: missed {', '.join(misses)}")
+        return 1
+    print("layout check: passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
