@@ -2,6 +2,8 @@
 
 POPPY ?= poppy
 GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+PNR_CORES ?= 4
 
 # second simulator of the regression, next to the open one
 TOOL_SIMS := poppy:tools/sim_poppy.sh
@@ -20,6 +22,13 @@ endef
 
 synth: tool-check
 	GATESYN=$(GATESYN) SYNTH_DIR=$(BUILD)/synth/sbr_top SYNTH_THREADS=$(JOBS) tools/synth.sh sbr_top
+
+# layout of the default build; results under build/pnr/flow, the check script reads them
+.PHONY: pnr
+
+pnr: tool-check
+	@command -v $(LAYPNR) > /dev/null || { echo "missing tool: $(LAYPNR)"; exit 1; }
+	GATESYN=$(GATESYN) LAYPNR=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) tools/pnr.sh $(BUILD)/pnr
 
 tool-check:
 	@command -v $(POPPY) > /dev/null || { echo "missing tool: $(POPPY)"; exit 1; }
