@@ -29,3 +29,8 @@ export PLACE_DENSITY     = 0.60
 
 # slack by corner, constraint gaps and unrouted nets for the layout check
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/final_checks.tcl
+
+# Hold repair aims at 20 ps rather than zero, because a hold miss at the
+# fast corner can't be traded for a slower clock. Without it the fast corner
+# ends 1 ps over.
+export HOLD_SLACK_MARGIN = 20
