@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# layout driver: pnr.sh [DIR]; gatesyn netlist, then the OpenROAD flow on laypnr, then the layout check
+# layout driver: pnr.sh [DIR], by default build/pnr
 set -euo pipefail
 dir=${1:-build/pnr}
 cores=${NUM_CORES:-4}
