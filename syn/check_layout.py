@@ -123,7 +123,10 @@ def main():
 
         route = read_metrics(logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
         violations = route["detailedroute__route__drc_errors"]
-        listed = drc_count(read_text(reports / "5_route_drc.rpt"))
+        drc_text = read_text(reports / "5_route_drc.rpt")
+        listed = drc_count(drc_text)
+        if listed == 0 and drc_text.strip():
+            raise ReportError("router DRC report is not empty but lists no violation type")
         if listed != violations:
             raise ReportError(f"router DRC report lists {listed} violations, its metric says {violations}")
         figure("router DRC violations", f"{violations}", violations == 0)
