@@ -665,6 +665,7 @@ module tb_engine
     logic [31:0] words[MAX_PAYLOAD];
     int unsigned body;
     bit end_bad;
+    int cut;
     bit no_route;
     bit lone;
     bit head_busy;
@@ -1251,12 +1252,14 @@ module tb_engine
     if (!c.lone) begin
       t.flit = '{data: c.hdr, kind: KIND_HEAD};
       tx_q.push_back(t);
-      for (int i = 0; i < c.body; i++) begin
+      for (int i = 0; i < c.body && (!c.end_bad || c.cut < 0 || i < c.cut); i++) begin
         t.flit = '{data: c.words[i], kind: KIND_BODY};
         tx_q.push_back(t);
       end
     end
-    t.flit = '{data: '0, kind: c.end_bad ? KIND_END_BAD : KIND_END_GOOD};
+    // a bad end carries the trailer-seen bit unless the packet was cut short
+    t.flit.kind = c.end_bad ? KIND_END_BAD : KIND_END_GOOD;
+    t.flit.data = FLIT_W'(c.end_bad && !c.lone && c.cut < 0) << END_TRAILER_SEEN_BIT;
     t.last = 1;
     tx_q.push_back(t);
   endtask
@@ -1274,6 +1277,7 @@ module tb_engine
     for (int i = 0; i < MAX_PAYLOAD; i++) c.words[i] = 32'($urandom);
     c.words[0] = word0;
     c.end_bad = 0;
+    c.cut = -1;
     c.no_route = 0;
     c.lone = 0;
     c.head_busy = 0;
@@ -1482,7 +1486,10 @@ module tb_engine
       c.no_route = 1;
       c.hdr.hop  = 4'($urandom_range(1, 15));
     end
-    if ($urandom_range(14) == 0) c.end_bad = 1;
+    if ($urandom_range(14) == 0) begin
+      c.end_bad = 1;
+      if ($urandom_range(1)) c.cut = $urandom_range(c.body);
+    end
     if ($urandom_range(49) == 0) c.lone = 1;
     return c;
   endfunction
@@ -2179,6 +2186,110 @@ module tb_engine
     expect_last(RSP_OK);
   endtask
 
+  // cut is -2 for a lone bad end, -1 for a stomped trailer, or the payload flits sent
+  task automatic send_bad(command_t c, int cut);
+    c.end_bad = 1;
+    c.lone = cut == -2;
+    c.cut = (cut == -2) ? -1 : cut;
+    send(c);
+  endtask
+
+  // every kind of bad packet that a good end would have executed, sent against
+  // live flags and sequence state and beside a running, ending and stopped commit
+  task automatic bad_burst(bit bank, int unsigned chunk, bit commit_bank);
+    command_t c;
+    for (int cut = -2; cut <= 0; cut++) begin
+      send_bad(make_cmd(OP_REG_WRITE, 1, seq_expected, {2'b00, REG_IRQ_ENABLE}, 32'h1a), cut);
+      send_bad(make_cmd(OP_REG_WRITE, 1, seq_expected, {2'b00, REG_BOOT_CTRL}, 32'h0c12), cut);
+      c = make_cmd(OP_SHIFT_COMMIT, 1, seq_expected, commit_arg(commit_bank, 0, 1), 32'd200);
+      send_bad(c, cut);
+      send_bad(make_cmd(OP_SHIFT_READ, 0, 8'($urandom), chunk_arg(bank, chunk)), cut);
+    end
+    c = make_cmd(OP_SHIFT_LOAD, 8, 8'($urandom), chunk_arg(bank, chunk), $urandom);
+    send_bad(c, 0);
+    send_bad(c, 3);
+    send_bad(c, 7);
+    send_bad(c, -1);
+  endtask
+
+  task automatic test_bad_packets();
+    logic [31:0] rdata;
+    seq_t s;
+    int unsigned seen_starts;
+    pwr_good <= 1'b1;
+    apb_write_reg(REG_IRQ_ENABLE, 32'h5);
+    load_chunks(0, 2);
+    s = seq_expected;
+    seen_starts = starts;
+
+    // idle hub: the loads name chunk 2, so a later commit of 768 bits finds it not valid
+    bad_burst(0, 2, 0);
+    drain();
+    if (seq_expected !== s || starts != seen_starts) fail("a bad packet advanced the sequence");
+    apb_read_reg(REG_IRQ_ENABLE, rdata);
+    if (rdata !== 32'h5) fail("a bad packet wrote IRQ_ENABLE");
+    apb_read_reg(REG_BOOT_CTRL, rdata);
+    if (rdata[12:8] !== 5'd20) fail("a bad packet wrote BOOT_CTRL");
+    shift_commit(0, 0, 768);
+    drain();
+    expect_last(RSP_NOT_READY);
+    shift_commit(0, 1, 512, 1);
+    drain();
+    expect_last(RSP_OK);
+
+    // captured bank: a good load would clear its valid bits
+    commit_idle();
+    bad_burst(0, 0, 0);
+    drain();
+    shift_read(0, 1);
+    drain();
+    expect_last(RSP_OK);
+
+    // a commit ends while the bad packets arrive
+    load_chunks(1, 1);
+    cmd_gap_max = 6;
+    shift_commit(1, 2, 40);
+    drain();
+    expect_last(RSP_OK);
+    bad_burst(0, 3, 1);
+    drain();
+    cmd_gap_max = 0;
+    commit_idle();
+    shift_read(1, 0);
+    drain();
+    expect_last(RSP_OK);
+    shift_read(0, 3);
+    drain();
+    expect_last(RSP_NOT_READY);
+
+    // a commit is stopped while a bad load arrives
+    load_chunks(1, 1);
+    shift_commit(1, 3, MAX_SHIFT_BITS / 2);
+    drain();
+    expect_last(RSP_NOT_READY);
+    shift_commit(1, 3, 200);
+    drain();
+    expect_last(RSP_OK);
+    cmd_gap_max = 4;
+    send_bad(make_cmd(OP_SHIFT_LOAD, 8, 8'($urandom), chunk_arg(0, 3), $urandom), -1);
+    @(posedge clk iff (cmd_valid && cmd_ready && cmd_flit.kind == KIND_BODY));
+    @(negedge clk);
+    stop = 1'b1;
+    @(negedge clk);
+    stop = 1'b0;
+    bad_burst(0, 0, 1);
+    drain();
+    cmd_gap_max = 0;
+    commit_idle();
+    shift_abort(1);
+    shift_read(1, 0);
+    drain();
+    expect_last(RSP_ABORTED);
+    if (aborts == 0) fail("no commit was stopped beside a bad packet");
+    apb_read_reg(REG_IRQ_ENABLE, rdata);
+    if (rdata !== 32'h5) fail("a bad packet wrote IRQ_ENABLE");
+  endtask
+
   int unsigned sent = 0;
 
   task automatic test_random();
@@ -2286,6 +2397,8 @@ module tb_engine
     test_shift_first_cycle();
     progress("shift corners");
     test_shift_corners();
+    progress("bad packets");
+    test_bad_packets();
 
     progress("random");
     test_random();
