@@ -28,6 +28,9 @@ The properties are written again as concurrent assertions in checker modules (``
    * - ``fv_repair_sva``, ``fv_seq_sva``
      - ``sbr_repair`` and ``sbr_seq`` of ``tb_memctl``
      - ``dv/formal/tb_memctl_sva.f``
+   * - ``fv_iae_cmd_sva``
+     - ``sbr_iae_cmd`` of ``tb_engine``
+     - ``dv/formal/tb_engine_sva.f``
 
 Receive buffer
 --------------
@@ -214,6 +217,39 @@ A chain update can still fall in the cycle after the request, because the chain 
 
 The checker bound into ``tb_memctl`` checks running only once the march engine has been idle for a cycle, because the march stand-in of that testbench takes up to four cycles to stop.
 
+Command engine and bad packets
+------------------------------
+
+``fv_iae_cmd`` holds ``sbr_iae_cmd`` with the staging store and its behavioural RAMs, the commit engine and the register file, sized at one instance, one segment, ``ADDR_W`` of 2 and one column bit. The RAM depth and the bank sizes are fixed by the package. The flit input is driven as the router delivers it. Outside a packet only a header or a lone bad end is taken, a packet takes at most 8 payload flits, and it ends good only with exactly the payload count of its header, which is at most 8. A bad end may be taken at any point of a packet, so a packet cut in its header, one cut in its payload and a stomped trailer are all included. Flit values, the no-route flag, the response queue's ready signals, the read-pending flags, the response builder's capture reads, power good, the stop, the segment data, the APB side and every hardware input of the register file are free, and resets come at free times. The response builder is left out, and its request is observed at the engine's output.
+
+A good packet is executed from the cycle after its end up to the next flit taken. Every other cycle after reset lies inside a packet, after a bad end or in an idle hub, and nothing may happen in it. The state before a packet is taken in the cycle its header is taken and compared in the cycle after a bad end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - check
+   * - ``a_no_access``, ``a_no_response``, ``a_no_commit``
+     - no register access (write or read), no response request and no commit start outside the execution of a good packet
+   * - ``a_landing_only``
+     - outside the execution of a good packet the engine's staging port only writes the landing slot, so no copy reads the slot or writes a chunk
+   * - ``a_bad_seq``
+     - after a bad end the expected number, the last-zero bit, the replay-valid bit and the cached code equal their values at the packet's header
+   * - ``a_bad_flags``
+     - after a bad end the valid, captured and aborted flags equal their values at the header, with only the commit engine's own done and abort applied
+   * - ``a_bad_regs``
+     - after a bad end every stored register field equals its value at the header unless the APB side, an interrupt event or a record load wrote the register file in between
+   * - ``a_own_write``, ``a_own_commit``, ``a_own_landing``, ``a_own_copy``
+     - the write data and commit length of a good packet come from its own payload, landing word k carries its payload flit k, and its copy reads only landing words written since its header, so nothing a bad packet leaves in the engine is used later
+
+The ``a_own`` properties rely on the payload count of a good packet, which the receiver takes from the header (interface specification, section "Packets"). Helper assertions check the same state cycle by cycle (``h_seq_kept``, ``h_flags_kept``, ``h_regs_kept``), hold the engine in its receive state wherever nothing may happen (``h_recv``) and tie the framing to the engine's in-packet bit (``h_open``). They name the engine's internal registers and its receive state code. The RAM contents reach no property and drop out of the model before PDR runs.
+
+The cover points reach a lone bad end, a cut after the header and inside the payload, a stomped write with the current sequence number, a stomped load with all eight landing words written for a chunk that is not valid, a stomped commit the engine would accept, a stomped capture read that would answer OK, a commit done or abort inside a packet, and a register write executed after a bad packet.
+
+The harness was run against copies of the engine with one line changed, and PDR found each change within 5 steps: a register write issued as its payload flit is taken (``a_no_access``, ``a_own_write``), the flags of a load applied at its bad end (``a_bad_flags``, ``h_flags_kept``) and the landing index cleared at a good end and not at the header (``a_own_landing``). The same three copies fail ``sva_engine`` in simulation, each on an assertion of the checker.
+
+The checker bound into ``tb_engine`` holds every property but the helpers and ``a_bad_regs``, which needs the register file and is checked by the proof alone. The register model of ``tb_engine`` compares the registers after every access. The testbench ends one random packet in 15 bad, half of them cut short, and its bad packet test sends writes, commits and capture reads with the current sequence number as lone bad ends, cut after the header and stomped, and loads cut after 0, 3 and 7 payload flits and stomped. These go against loaded chunks, a captured bank, a commit that ends during them and a commit stopped during them.
+
 Results
 -------
 
@@ -265,5 +301,10 @@ Results
      - PDR, full
      - proved, covers reached in 3 to 21 steps
      - 24 s
+   * - ``fv_iae_cmd``
+     - 1 instance, 1 segment, two banks of 256 x 32, behavioural RAM
+     - PDR, full
+     - proved, covers reached in 2 to 38 steps
+     - 57 s
 
 The credit proof is bounded because PDR did not converge on it: runs with wires of six and of four items were stopped after 12 to 15 minutes without a result, and k-induction fails up to 24 steps on states that cannot be reached. Sixteen steps cover a marker, its RACK and a full buffer with tokens crossing the marker, and a stale RACK after a loss of lock. Each harness was also run against a unit with one line changed (the retag slot of the buffer, the freed-slot pulse, the route release of the router, the round robin of the merge and the id check of the RACK), and each change was caught. The same was done for the new jobs with a bounded run: the update pulse not withdrawn on a stop in the commit engine (``a_update_not_stopped``), the update given without the check in the chain engine (``a_update_checked``, ``a_ok_updated``), the command engine granted over the commit engine (``a_one_owner_1``) and the acknowledge held without power (``a_ack_needs_request``) were all caught. Removing the final-state condition from memory-ready is not caught, because the sequencer reaches the ready state only with final states, so the condition is redundant.
