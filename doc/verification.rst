@@ -78,8 +78,11 @@ Testbenches
        NO_ROUTE, every status bit, the start pulse, resets in mid-packet, and
        a packet and an APB transfer in the first cycle after reset. The shift
        commands with every response code, loads held behind a stalled
-       response path, the design review cases DR2 to DR4, R1, R2 and L1, and
-       resets inside a load, a copy and a commit.
+       response path, the design review cases DR2 to DR4, R1, R2 and L1,
+       resets inside a load, a copy and a commit, and bad packets of every
+       command, lone, cut after the header or in the payload and stomped,
+       against loaded and captured banks and a commit that ends or is stopped
+       during them.
    * - ``tb_shift``
      - ``sbr_stage`` and ``sbr_iae_shift``
      - Own segment models and an independent model of the bank bits. Commit
