@@ -8,4 +8,6 @@ rtl/sbr_regs.sv
 rtl/sbr_apb.sv
 dv/formal/fv_iae_cmd_sva.sv
 dv/formal/fv_iae_cmd_bind.sv
+dv/formal/fv_regs_sva.sv
+dv/formal/fv_regs_bind.sv
 dv/unit/engine/tb_engine.sv
