@@ -28,8 +28,8 @@ The properties are written again as concurrent assertions in checker modules (``
    * - ``fv_repair_sva``, ``fv_seq_sva``
      - ``sbr_repair`` and ``sbr_seq`` of ``tb_memctl``
      - ``dv/formal/tb_memctl_sva.f``
-   * - ``fv_iae_cmd_sva``
-     - ``sbr_iae_cmd`` of ``tb_engine``
+   * - ``fv_iae_cmd_sva``, ``fv_regs_sva``
+     - ``sbr_iae_cmd`` and ``sbr_regs`` of ``tb_engine``
      - ``dv/formal/tb_engine_sva.f``
 
 Receive buffer
@@ -248,7 +248,7 @@ The cover points reach a lone bad end, a cut after the header and inside the pay
 
 The harness was run against copies of the engine with one line changed, and PDR found each change within 5 steps: a register write issued as its payload flit is taken (``a_no_access``, ``a_own_write``), the flags of a load applied at its bad end (``a_bad_flags``, ``h_flags_kept``) and the landing index cleared at a good end and not at the header (``a_own_landing``). The same three copies fail ``sva_engine`` in simulation, each on an assertion of the checker.
 
-The checker bound into ``tb_engine`` holds every property but the helpers and ``a_bad_regs``, which needs the register file and is checked by the proof alone. The register model of ``tb_engine`` compares the registers after every access. The testbench ends one random packet in 15 bad, half of them cut short, and its bad packet test sends writes, commits and capture reads with the current sequence number as lone bad ends, cut after the header and stomped, and loads cut after 0, 3 and 7 payload flits and stomped. These go against loaded chunks, a captured bank, a commit that ends during them and a commit stopped during them.
+The checker bound into the engine of ``tb_engine`` holds every property but the helpers and ``a_bad_regs``. The register file's part of ``a_bad_regs`` is checked by ``a_regs_kept`` in the checker bound into ``sbr_regs``: in the cycle after one with no packet or APB access, no interrupt event and no record load, no stored field has changed and no clear or start pulse is given. With ``a_no_access`` this gives ``a_bad_regs``. The testbench ends one random packet in 15 bad, half of them cut short, and its bad packet test sends writes, commits and capture reads with the current sequence number as lone bad ends, cut after the header and stomped, and loads cut after 0, 3 and 7 payload flits and stomped. These go against loaded chunks, a captured bank, a commit that ends during them and a commit stopped during them.
 
 Results
 -------
