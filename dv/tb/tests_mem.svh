@@ -714,6 +714,30 @@
     shift_wrap_up("watchdog commit");
   endtask
 
+  // hub 1 boots with three repairs, then commits into its own segments and passes one to hub 2
+  task automatic test_mem_boot_shift();
+    mem_setup();
+    mem_add_stuck(1, 0, 17, 1, 3, 1'b0);
+    mem_add_transition(1, 2, 511, 3, 0, 1'b0);
+    mem_add_coupling(1, 3, 1'b1, 42, 2, 2, 1'b1, 42, 2, 9, 1'b0);
+    mem_boot(1, "repairs before the shifts");
+    for (int m = 0; m < HUB1_MEMS; m++) begin
+      case (m)
+        0: expect_plan(1, m, ST_REPAIRED, 17);
+        2: expect_plan(1, m, ST_REPAIRED, 511);
+        3: expect_plan(1, m, ST_REPAIRED, 42);
+        default: expect_plan(1, m, ST_PASS);
+      endcase
+    end
+    if (failed) return;
+
+    full_shift(1, pick_segment(1, 257, 3), 0, 1'b1, 257, "hub 1 shift after the boot");
+    full_shift(1, pick_segment(1, 4096, 0), 1, 1'b0, 4096, "hub 1 long shift after the boot");
+    full_shift(2, pick_segment(2, 33, 3), 0, 1'b1, 33, "hub 2 shift through hub 1");
+    shift_wrap_up("boot and shift");
+    check_mem_registers(1, "after the shifts");
+  endtask
+
   // a record written by firmware, then the record of a run
   task automatic test_mem_reload();
     mem_setup();
@@ -1363,6 +1387,7 @@
       "mem_boot_clean",
       "mem_boot_seven",
       "mem_boot_all8",
+      "mem_boot_shift",
       "mem_row_faults",
       "mem_two_rows",
       "mem_spare_fault",
@@ -1402,6 +1427,14 @@
     wait (mem_started);
     if (mem_selected == "mem_boot_three") begin
       test_mem_boot_three();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_boot_shift") begin
+      test_mem_boot_shift();
       mem_finished = 1'b1;
     end
   end
