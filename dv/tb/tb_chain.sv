@@ -20,7 +20,11 @@ module tb_chain;
   localparam int unsigned HUB0_ADDR_W = 9;
   localparam int unsigned HUB0_SEGS = 8;
   localparam int unsigned HUB0_WORDS[HUB0_MEMS] = '{512, 256};
+`ifdef SBR_HUB1_ID
+  localparam logic [3:0] HUB1_ID = `SBR_HUB1_ID;
+`else
   localparam logic [3:0] HUB1_ID = 4'd2;
+`endif
   localparam int unsigned HUB1_MEMS = 8;
   localparam int unsigned HUB1_ADDR_W = 11;
   localparam int unsigned HUB1_SEGS = 32;
@@ -277,7 +281,11 @@ module tb_chain;
       .i_seg_tdo(seg_tdo0)
   );
 
-  sbr_top #(
+  // a gate-level run puts the netlist in place of hub 1
+`ifndef SBR_HUB1_TOP
+`define SBR_HUB1_TOP sbr_top
+`endif
+  `SBR_HUB1_TOP #(
       .HUB_ID(HUB1_ID),
       .NUM_MEMS(HUB1_MEMS),
       .ADDR_W(HUB1_ADDR_W),
