@@ -60,7 +60,12 @@ read_rtl {*}$read_args {*}$sources
 read_sdc syn/sbr_top.sdc
 read_sdc syn/sbr_top_synth.sdc
 
-synthesize -removed [file join $out_dir removed.txt]
+# inner stages guide the equivalence check
+set synth_args [list -removed [file join $out_dir removed.txt]]
+if {[info exists env(SYNTH_STAGES)]} {
+  lappend synth_args -stages $env(SYNTH_STAGES)
+}
+synthesize {*}$synth_args
 
 # netlist and full reports
 write_netlist [file join $out_dir $top.v]

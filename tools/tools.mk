@@ -19,7 +19,25 @@ endef
 .PHONY: synth
 
 synth: tool-check
-	GATESYN=$(GATESYN) SYNTH_DIR=$(BUILD)/synth/sbr_top SYNTH_THREADS=$(JOBS) tools/synth.sh sbr_top
+	GATESYN=$(GATESYN) SYNTH_DIR=$(BUILD)/synth/sbr_top SYNTH_STAGES=$(BUILD)/synth/sbr_top/stages SYNTH_THREADS=$(JOBS) tools/synth.sh sbr_top
+
+# equivalence of a netlist of the default build with its RTL; make pnr runs pnr-eq on the routed netlist
+EQCHECK ?= eqcheck
+NETLIST ?= $(BUILD)/pnr/flow/results/asap7/sbr_top/base/6_final.v
+STAGES ?= $(BUILD)/pnr/synth/stages
+
+define eqcheck_run
+	@command -v $(EQCHECK) > /dev/null || { echo "missing tool: $(EQCHECK)"; exit 1; }
+	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQ_THREADS=$(JOBS) tools/eqcheck.sh $(1) $(2) $(3)
+endef
+
+.PHONY: pnr-eq synth-eq
+
+pnr-eq: tool-check
+	$(call eqcheck_run,$(NETLIST),$(STAGES),$(BUILD)/pnr/eq)
+
+synth-eq: tool-check
+	$(call eqcheck_run,$(BUILD)/synth/sbr_top/sbr_top.v,$(BUILD)/synth/sbr_top/stages,$(BUILD)/synth/eq)
 
 tool-check:
 	@command -v $(POPPY) > /dev/null || { echo "missing tool: $(POPPY)"; exit 1; }
