@@ -31,13 +31,21 @@ define eqcheck_run
 	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQ_THREADS=$(JOBS) tools/eqcheck.sh $(1) $(2) $(3)
 endef
 
-.PHONY: pnr-eq synth-eq
+.PHONY: pnr-eq synth-eq pnr-gl
 
 pnr-eq: tool-check
 	$(call eqcheck_run,$(NETLIST),$(STAGES),$(BUILD)/pnr/eq)
 
 synth-eq: tool-check
 	$(call eqcheck_run,$(BUILD)/synth/sbr_top/sbr_top.v,$(BUILD)/synth/sbr_top/stages,$(BUILD)/synth/eq)
+
+# gate-level tests of the synthesized netlist (dv/tests/cases/gate.list)
+GL_NETLIST ?= $(BUILD)/pnr/synth/sbr_top.v
+
+pnr-gl: tool-check
+	tools/gl_files.sh $(GL_NETLIST) $(BUILD)/pnr/gl
+	GL_FILES=$(abspath $(BUILD)/pnr/gl/netlist.f) python3 dv/run_tests.py --list dv/tests/cases/gate.list \
+	  --jobs $(JOBS) --build $(BUILD)/pnr/gl/test --sim poppy_gl:tools/sim_gate.sh
 
 tool-check:
 	@command -v $(POPPY) > /dev/null || { echo "missing tool: $(POPPY)"; exit 1; }
