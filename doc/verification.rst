@@ -307,6 +307,12 @@ Chain tests
        repaired instances, each within 174,032 cycles
    * - ``mem_boot_three``
      - all three hubs booting together, hub 1 with mixed faults
+   * - ``mem_boot_shift``
+     - hub 1 booting with three repaired instances (a stuck-at, a
+       transition and a coupling fault in rows 17, 511 and 42), then
+       committing 257 and 4,096 bits into its own segments and 33 bits into
+       a segment of hub 2 through it, each read back. This is also the
+       gate-level chain test.
    * - ``mem_row_faults``, ``mem_two_rows``, ``mem_spare_fault``
      - several faults in one row, faults in two rows, and faults in the spare
        row
@@ -347,6 +353,106 @@ Chain tests
    * - ``mem_first_cycle``
      - a reset with the wake request held through it, an APB read in the
        first cycle after it and the first packets during the new run
+
+Gate level and equivalence
+--------------------------
+
+The layout run of a release (``make pnr``) checks the netlists of the
+default build (``HUB_ID`` 0, 8 instances of 2,048 words, 32 segments) with
+the targets below. The tools that run them and their settings are listed in
+``tools/README.rst``. ``make test`` runs none of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - target
+     - check
+   * - ``make pnr-eq``
+     - The routed netlist is proved equal to the RTL by the equivalence
+       checker, with the two staging RAM macros (``fakeram7_256x32``)
+       compared at their pins. Only a proof passes. A difference, no answer
+       within the budget or a refused input fails the target.
+       ``make synth-eq`` runs the same check on the netlist of
+       ``make synth``.
+   * - ``make pnr-gl``
+     - The tests of ``dv/tests/cases/gate.list`` run on the synthesized
+       netlist in the second simulator, four-state from unknown values and
+       without cell delays, with the PDK's RVT cell models.
+
+The gate-level tests are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - test
+     - checks
+   * - ``gate_chain_mem_boot_shift``
+     - the chain test ``mem_boot_shift`` with the netlist in place of hub 1
+   * - ``gate_reset_x_1``, ``gate_reset_x_16``
+     - the netlist alone (``dv/gate/tb_reset_x.sv``) from unknown state
+       through a reset of one and of 16 cycles, with every control output
+       known from the first reset edge to 2,000 cycles after reset
+
+Hub 1 of the chain testbench has the sizes of the default build but
+``HUB_ID`` 2. The gate-level file list ``dv/gate/tb_chain_gate.f`` defines
+``SBR_HUB1_TOP`` as the wrapper ``sbr_top_gl`` and ``SBR_HUB1_ID`` as 0, so
+hub 1 carries the identity of the default build and the reference model
+predicts its answers with it. The other two hubs stay RTL. The wrapper
+(``dv/gate/sbr_top_gl.sv``) refuses any parameters other than the default
+ones and delays every output by 50 ps. The netlist has no delays, so a model
+that samples a hub output on the clock edge that changes it would otherwise
+race the flip-flop behind it. The netlist's module is renamed
+``sbr_top_netlist`` at run time so that it can sit beside the RTL hubs. The
+staging RAM macros are simulated by ``dv/gate/fakeram7_256x32.sv``, which
+has the pins of the macro's LEF and Liberty views and, like the model in the
+RAM wrapper, drives ``rd_out`` only in the cycle after a read.
+
+The reset test drives every input to its idle value: both receive wires
+low, ``i_pwr_good`` high, ``i_wake_req`` low, APB idle, and the test bus read
+data and the chain and segment returns 0. ``i_rst_n`` is unknown until the
+first falling clock edge, is then held low for the number of rising edges
+given by ``+reset_cycles`` and is released at a falling edge. The interface
+specification asks for no reset length beyond the first rising edge with
+``i_rst_n`` low, so one edge is the shortest reset, and 16 cycles is the
+reset of the chain testbench. A quarter period after every rising edge the
+test checks that these outputs are 0 or 1: both send wires, ``o_tb_sel``,
+``o_tb_we``, ``o_rep_shift``, ``o_rep_update``, ``o_seg_sel``,
+``o_seg_capture``, ``o_seg_shift``, ``o_seg_update``, ``o_mem_ready``,
+``o_wake_ack``, ``o_irq``, ``o_pready`` and ``o_pslverr``.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+The figures below are from one run of each target with two jobs
+(``JOBS=2``). The synthesized netlist of the layout run was the same file as
+that of ``make synth`` (8,698 cells, 1,462 flip-flops), and the routed
+netlist (12,408 cells) came from it. The gate-level list was also run once
+on the routed netlist, for information.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - check
+     - netlist
+     - result
+   * - ``make synth-eq``
+     - synthesized
+     - equivalent, 130 output bits and 86 macro input pins compared, 8 s
+   * - ``make pnr-eq``
+     - routed
+     - equivalent, 130 output bits and 86 macro input pins compared, 10 s
+   * - ``gate_chain_mem_boot_shift``
+     - synthesized
+     - pass, 15 s
+   * - ``gate_reset_x_1``, ``gate_reset_x_16``
+     - synthesized
+     - pass, 1 s each
+   * - all three gate-level tests
+     - routed
+     - pass
 
 Coverage
 --------
