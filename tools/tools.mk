@@ -21,14 +21,41 @@ endef
 .PHONY: synth
 
 synth: tool-check
-	GATESYN=$(GATESYN) SYNTH_DIR=$(BUILD)/synth/sbr_top SYNTH_THREADS=$(JOBS) tools/synth.sh sbr_top
+	GATESYN=$(GATESYN) SYNTH_DIR=$(BUILD)/synth/sbr_top SYNTH_STAGES=$(BUILD)/synth/sbr_top/stages SYNTH_THREADS=$(JOBS) tools/synth.sh sbr_top
 
-# layout of the default build; results under build/pnr/flow, the check script reads them
+# equivalence of a netlist of the default build with its RTL; make pnr runs pnr-eq on the routed netlist
+EQCHECK ?= eqcheck
+NETLIST ?= $(BUILD)/pnr/flow/results/asap7/sbr_top/base/6_final.v
+STAGES ?= $(BUILD)/pnr/synth/stages
+
+define eqcheck_run
+	@command -v $(EQCHECK) > /dev/null || { echo "missing tool: $(EQCHECK)"; exit 1; }
+	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) EQ_THREADS=$(JOBS) tools/eqcheck.sh $(1) $(2) $(3)
+endef
+
+.PHONY: pnr-eq synth-eq pnr-gl
+
+pnr-eq: tool-check
+	$(call eqcheck_run,$(NETLIST),$(STAGES),$(BUILD)/pnr/eq)
+
+synth-eq: tool-check
+	$(call eqcheck_run,$(BUILD)/synth/sbr_top/sbr_top.v,$(BUILD)/synth/sbr_top/stages,$(BUILD)/synth/eq)
+
+# gate-level tests of the synthesized netlist (dv/tests/cases/gate.list)
+GL_NETLIST ?= $(BUILD)/pnr/synth/sbr_top.v
+
+pnr-gl: tool-check
+	tools/gl_files.sh $(GL_NETLIST) $(BUILD)/pnr/gl
+	GL_FILES=$(abspath $(BUILD)/pnr/gl/netlist.f) python3 dv/run_tests.py --list dv/tests/cases/gate.list \
+	  --jobs $(JOBS) --build $(BUILD)/pnr/gl/test --sim poppy_gl:tools/sim_gate.sh
+
+# layout of the default build, then equivalence of the routed netlist and the gate-level tests; results under build/pnr
 .PHONY: pnr
 
 pnr: tool-check
 	@command -v $(LAYPNR) > /dev/null || { echo "missing tool: $(LAYPNR)"; exit 1; }
 	GATESYN=$(GATESYN) LAYPNR=$$(command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) tools/pnr.sh $(BUILD)/pnr
+	$(MAKE) --no-print-directory pnr-eq pnr-gl
 
 tool-check:
 	@command -v $(POPPY) > /dev/null || { echo "missing tool: $(POPPY)"; exit 1; }
