@@ -965,7 +965,10 @@ The repair record ``RECORD[i]`` holds a state and a row per instance. It is
 written from the live state only when a run completes, and firmware or the
 tester may write it while the sequencer does not run.
 
-A reload takes the record as final. If every entry is PASS, REPAIRED or
+A reload first makes every live state NOT_RUN, with row 0 and its timeout
+flag clear, as a BIST run does, so no state left from an earlier wake counts
+as final if the watchdog expires before the copy. It then takes the record as
+final. If every entry is PASS, REPAIRED or
 UNREPAIRABLE, and the row of every REPAIRED entry is below the instance's
 number of rows, the chain is loaded with the REPAIRED entries enabled,
 checked and updated, the record is copied into the live states, and the done
@@ -998,8 +1001,7 @@ wake or the start bit begins a run or reload, and hold until then.
 A watchdog counts the cycles of a BIST run or reload and expires after
 2^n cycles, with n from ``BOOT_CTRL``. It starts with the wake or the start
 bit, and a reload that falls back to a BIST run keeps counting. A final
-state keeps its timeout flag until the next run clears it or a reload copies
-the record. On expiry the same stop is taken,
+state keeps its timeout flag until the next run or reload clears it. On expiry the same stop is taken,
 unfinished instances become UNREPAIRABLE with their timeout flag set, the
 watchdog interrupt is raised, and ``o_mem_ready`` rises as for a completed
 run. The record is not written.
