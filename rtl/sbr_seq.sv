@@ -3,7 +3,7 @@ module sbr_seq
 #(
     parameter int unsigned NUM_MEMS = 8,
     parameter int unsigned ADDR_W = 11,
-    parameter int unsigned MEM_WORDS[NUM_MEMS] = '{default: 2048},
+    parameter int unsigned MEM_WORDS[NUM_MEMS] = '{default: 2 ** ADDR_W},
     parameter int unsigned MEM_COL_BITS = 2
 ) (
     input logic i_clk,
@@ -242,7 +242,9 @@ module sbr_seq
   logic launch;
 
   assign launch = launch_r && proceed;
-  assign o_clear = launch && state_r == SEQ_CHAIN_CLEAR;
+  // A reload clears the live states too, because states left from an earlier wake
+  // would otherwise count as final if the watchdog expires before the copy.
+  assign o_clear = launch && (state_r == SEQ_CHAIN_CLEAR || state_r == SEQ_RELOAD);
   assign o_chain_start = launch && (state_r == SEQ_CHAIN_CLEAR || state_r == SEQ_REPAIR_CHAIN
       || (state_r == SEQ_RELOAD && record_valid));
   assign o_bist_start = launch && bist_state;
