@@ -3,7 +3,7 @@ module sbr_repair
 #(
     parameter int unsigned NUM_MEMS = 8,
     parameter int unsigned ADDR_W = 11,
-    parameter int unsigned MEM_WORDS[NUM_MEMS] = '{default: 2048},
+    parameter int unsigned MEM_WORDS[NUM_MEMS] = '{default: 2 ** ADDR_W},
     parameter int unsigned MEM_COL_BITS = 2
 ) (
     input logic i_clk,

@@ -4,7 +4,7 @@ module sbr_top
     parameter logic [3:0] HUB_ID = 4'd0,
     parameter int unsigned NUM_MEMS = 8,
     parameter int unsigned ADDR_W = 11,
-    parameter int unsigned MEM_WORDS[NUM_MEMS] = '{default: 2048},
+    parameter int unsigned MEM_WORDS[NUM_MEMS] = '{default: 2 ** ADDR_W},
     parameter int unsigned MEM_COL_BITS = 2,
     parameter int unsigned NUM_SEGS = 32
 ) (
@@ -580,9 +580,15 @@ module sbr_top
   );
 
 `ifndef SYNTHESIS
-  // reset quiets the wires and the apb slave from its second cycle
+  // reset quiets the wires, the apb slave and every strobe from its second cycle
   assert_reset_quiet :
-  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_up_tx && !o_dn_tx && !o_pready && !o_irq);
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_up_tx && !o_dn_tx && !o_pready
+      && !o_pslverr && !o_irq && !o_mem_ready && !o_wake_ack);
+
+  assert_reset_strobes :
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> o_tb_sel == '0 && !o_tb_we
+      && !o_rep_shift && !o_rep_update && o_seg_sel == '0 && !o_seg_capture && !o_seg_shift
+      && !o_seg_update);
 
   // the commit engine never waits for its staging port
   assert_shift_granted :
@@ -591,5 +597,12 @@ module sbr_top
   assert_router_stream :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dn_tx_valid |-> !cmd_valid);
 `endif
+
+  // instance sizes, checked at elaboration so that synthesis sees them too
+  for (genvar i = 0; i < NUM_MEMS; i++) begin : g_mem_size
+    if (MEM_WORDS[i] < 1 || MEM_WORDS[i] > 2 ** ADDR_W) begin : g_bad
+      $error("MEM_WORDS[%0d] = %0d does not fit ADDR_W = %0d", i, MEM_WORDS[i], ADDR_W);
+    end
+  end
 
 endmodule
