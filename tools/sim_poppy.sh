@@ -14,7 +14,22 @@ case "$mode" in
   run)
     seed=$1
     shift
-    exec poppy sim -f "$filelist" --top "$top" --seed "$seed" +seed="$seed" "$@"
+    # SIM_START=random runs every instance of SIM_START_MODULE in two states from values drawn with
+    # SIM_START_SEED. Poppy takes one such seed a run and draws each instance's values from it and the
+    # instance path. Without SIM_START, or with x, the whole design starts unknown.
+    start=()
+    case "${SIM_START:-x}" in
+      x) ;;
+      random)
+        [ -n "${SIM_START_MODULE:-}" ] || { echo "$0: SIM_START=random needs SIM_START_MODULE" >&2; exit 2; }
+        start=(--two-state=random:"${SIM_START_SEED:-$seed}" --two-state-module "$SIM_START_MODULE")
+        ;;
+      *)
+        echo "$0: unknown start ${SIM_START}" >&2
+        exit 2
+        ;;
+    esac
+    exec poppy sim -f "$filelist" --top "$top" --seed "$seed" +seed="$seed" "${start[@]}" "$@"
     ;;
   *)
     echo "usage: $0 build|run FILELIST TOP DIR [SEED PLUSARGS..]" >&2
