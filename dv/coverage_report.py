@@ -13,7 +13,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import read_known, read_list, source_size  # noqa: E402
+from run_tests import read_known, read_list, source_size, start_environment  # noqa: E402
 
 DRIVER = "dv/sim/verilator.sh"
 BUILD_OPTIONS = "--coverage-line --coverage-user"
@@ -47,7 +47,8 @@ def run(test, folder, data, log, timeout):
     if data.exists():
         data.unlink()
     try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout,
+                                env=dict(os.environ, **start_environment(test, "sbr_top")))
         output, code = result.stdout + result.stderr, result.returncode
     except subprocess.TimeoutExpired:
         output, code = f"wall-clock time-out after {timeout} s\n", -1

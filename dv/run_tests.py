@@ -9,8 +9,12 @@ import re
 import subprocess
 import sys
 import time
+import zlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
+
+
+USAGE = "expected NAME FILELIST TOP SEED [PLUSARGS] [except=SIM] [start=x|random[:SEED]]"
 
 
 def read_list(path):
@@ -21,15 +25,32 @@ def read_list(path):
             continue
         fields = line.split()
         if len(fields) < 4:
-            sys.exit(f"{path}:{number}: expected NAME FILELIST TOP SEED [PLUSARGS] [except=SIM]")
+            sys.exit(f"{path}:{number}: {USAGE}")
         name, filelist, top, seed = fields[:4]
         args = [field for field in fields[4:] if field.startswith("+")]
         excluded = [field[len("except="):] for field in fields[4:] if field.startswith("except=")]
-        if len(args) + len(excluded) != len(fields) - 4 or not all(excluded):
-            sys.exit(f"{path}:{number}: expected NAME FILELIST TOP SEED [PLUSARGS] [except=SIM]")
+        starts = [field[len("start="):] for field in fields[4:] if field.startswith("start=")]
+        if len(args) + len(excluded) + len(starts) != len(fields) - 4 or not all(excluded) \
+                or len(starts) > 1:
+            sys.exit(f"{path}:{number}: {USAGE}")
+        start, start_seed = "", ""
+        if starts:
+            start, _, start_seed = starts[0].partition(":")
+            if start not in ("x", "random") or (start_seed and (start == "x" or not start_seed.isdigit())):
+                sys.exit(f"{path}:{number}: start= takes x, random or random:SEED")
+            # a random start without its own seed draws one from the entry's name, so every run differs
+            if start == "random" and not start_seed:
+                start_seed = str(zlib.crc32(name.encode()) & 0x7fffffff)
         tests.append({"name": name, "filelist": filelist, "top": top, "seed": seed, "args": args,
-                      "except": set(excluded)})
+                      "except": set(excluded), "start": start, "start_seed": start_seed})
     return tests
+
+
+def start_environment(test, module):
+    # the driver maps the start of the design's state to its simulator; without start= it keeps its own default
+    if not test.get("start"):
+        return {}
+    return {"SIM_START": test["start"], "SIM_START_SEED": test["start_seed"], "SIM_START_MODULE": module}
 
 
 def read_known(path):
@@ -88,7 +109,7 @@ def build(sim, driver, filelist, top, build_root, threads):
     return result.returncode, result.stdout + result.stderr, time.time() - start
 
 
-def run(sim, driver, test, build_root, timeout):
+def run(sim, driver, test, build_root, timeout, module):
     folder = build_folder(build_root, sim, test["filelist"], test["top"])
     log = build_root / sim / "logs" / f"{test['name']}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
@@ -99,13 +120,17 @@ def run(sim, driver, test, build_root, timeout):
     command = [driver, "run", test["filelist"], test["top"], str(folder), test["seed"]] \
         + ([] if given else [f"+test={test['name']}"]) + test["args"]
     try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout,
+                                env=dict(os.environ, **start_environment(test, module)))
         output = result.stdout + result.stderr
         code = result.returncode
     except subprocess.TimeoutExpired as error:
         output = (error.stdout or b"").decode(errors="replace") if isinstance(error.stdout, bytes) else (error.stdout or "")
         output += f"\nwall-clock time-out after {timeout} s\n"
         code = -1
+    if test["start"]:
+        output = f"start={test['start']}" + (f" seed {test['start_seed']}" if test["start_seed"] else "") \
+            + (f" in {module}" if test["start"] == "random" else "") + "\n" + output
     log.write_text(output)
     passed = code == 0 and re.search(rf"^PASS {re.escape(label)}\b", output, re.M) \
         and not re.search(r"^FAIL\b", output, re.M)
@@ -125,6 +150,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--start-module", default="sbr_top", help="module whose state start= sets")
     options = parser.parse_args()
 
     tests = read_list(ROOT / options.list)
@@ -179,7 +205,7 @@ def main():
                 else:
                     sim, test = item
                     future = pool.submit(run, sim, builds[(sim, test["filelist"], test["top"])]["driver"], test,
-                                         build_root, options.timeout)
+                                         build_root, options.timeout, options.start_module)
                 running[future] = (kind, item)
             done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:

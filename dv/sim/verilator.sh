@@ -16,6 +16,11 @@ case "$mode" in
   run)
     seed=$1
     shift
+    # every variable starts random from the run seed, the only seed this simulator takes, so SIM_START_SEED is unused
+    if [ "${SIM_START:-random}" != random ]; then
+      echo "$0: start=${SIM_START} not supported, this simulator has no unknown values" >&2
+      exit 2
+    fi
     exec "$dir/V$top" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" "$@"
     ;;
   *)
