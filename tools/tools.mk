@@ -3,8 +3,9 @@
 POPPY ?= poppy
 GATESYN ?= gatesyn
 
-# second simulator of the regression, next to the open one
-TOOL_SIMS := poppy:tools/sim_poppy.sh
+# second simulator of the regression, next to the open one, under the neutral name that the
+# test lists and reports use
+TOOL_SIMS := event:tools/sim_poppy.sh
 
 # mutants compile and run in one step on this simulator
 MUTANT_DRIVER := tools/sim_poppy.sh
