@@ -71,6 +71,7 @@ module sbr_tester #(
   int unsigned n_racks_taken = 0;
   int unsigned n_xoff_received = 0;
   int unsigned n_lock_losses = 0;
+  int unsigned n_gave_up = 0;
   int unsigned busy_cycles = 0;
   int unsigned total_cycles = 0;
   longint unsigned cycle = 0;
@@ -147,6 +148,9 @@ module sbr_tester #(
   int unsigned cur_index = 0;
   bit cur_active = 1'b0;
   logic [15:0] cur_crc = CRC_INIT;
+
+  // headers of packets that the sender ended with ABORT or lost on its own, oldest first
+  logic [31:0] gave_up_heads[$];
 
   logic [31:0] flit_shift = '0;
   int unsigned flit_bits_left = 0;
@@ -273,6 +277,12 @@ module sbr_tester #(
     endcase
   endfunction
 
+  // only failures of the sender count, not packets sent with ABORT on request
+  function automatic void give_up_packet();
+    if (cur_words.size() > 0) gave_up_heads.push_back(cur_words[0]);
+    n_gave_up++;
+  endfunction
+
   function automatic void finish_sent_packet();
     cur_active = 1'b0;
     ending = 1'b1;
@@ -336,6 +346,7 @@ module sbr_tester #(
     // flit boundary
     if (cur_active && !tx_up) begin
       load_symbol(INFO_ABORT);
+      give_up_packet();
       finish_sent_packet();
       return;
     end
@@ -886,6 +897,7 @@ module sbr_tester #(
 
   // the packet on the wire is lost; queued packets wait for the link
   task automatic reset_link(input int unsigned low_cycles = 512);
+    if (cur_active) give_up_packet();
     force_low_cycles = low_cycles;
     unit_count = 0;
     unit_index = 0;
@@ -915,6 +927,14 @@ module sbr_tester #(
 
   function automatic int unsigned rx_occupancy();
     return buf_data.size();
+  endfunction
+
+  // the header of the oldest packet given up and not yet taken
+  function automatic bit take_gave_up(output logic [31:0] header);
+    header = '0;
+    if (gave_up_heads.size() == 0) return 1'b0;
+    header = gave_up_heads.pop_front();
+    return 1'b1;
   endfunction
 
   // a packet whose header is stored and whose trailer has not arrived

@@ -1122,6 +1122,7 @@ int unsigned random_codes[16] = '{default: 0};
 int unsigned random_lost = 0;
 int unsigned random_other_bad = 0;
 int unsigned random_resent = 0;
+int unsigned random_gave_up = 0;
 int unsigned random_xoffs = 0;
 bit random_trace = 1'b0;
 
@@ -1406,6 +1407,21 @@ function automatic void random_broken(int unsigned t, word_t got[$]);
   if (!random_uncertain[t]) random_resend[t] = 1'b1;
 endfunction
 
+// a command that the tester cut short never arrived whole, so it is sent again with the same number.
+// Commands in flight across a reset are sent again once the reset has settled.
+function automatic void random_gave_up_check(logic [31:0] header);
+  for (int t = 0; t < RANDOM_SLOTS; t++) begin
+    if (random_open[t] && random_cmd[t][0] == header) begin
+      random_gave_up++;
+      if (random_trace)
+        note($sformatf("random: tester gave up on %s (slot %0d)", show(random_cmd[t]), t));
+      if (!random_uncertain[t]) random_resend[t] = 1'b1;
+      return;
+    end
+  end
+  fail($sformatf("random: the tester gave up on %08h, which is not in flight", header));
+endfunction
+
 // one hub reset with commands in flight; the ones at or behind it may be lost or NO_ROUTE
 task automatic random_reset(int unsigned k);
   bit ok;
@@ -1440,6 +1456,7 @@ task automatic test_shift_random(int unsigned seed);
   longint unsigned xoff_until = 0;
   longint unsigned settle_until = 0;
   word_t got_words[$];
+  word_t gave_up_header;
   int unsigned status;
   bit got;
   string codes = "";
@@ -1451,7 +1468,9 @@ task automatic test_shift_random(int unsigned seed);
     int unsigned open_count = 0;
     for (int t = 0; t < RANDOM_SLOTS; t++) open_count += int'(random_open[t]);
 
-    // new commands, and commands whose answer was broken
+    while (tester.take_gave_up(gave_up_header)) random_gave_up_check(gave_up_header);
+
+    // new commands, and commands whose answer was broken or that the tester gave up on
     for (int t = 0; t < RANDOM_SLOTS; t++) begin
       if (random_open[t]) begin
         if (random_resend[t]) begin
@@ -1539,8 +1558,9 @@ task automatic test_shift_random(int unsigned seed);
   note($sformatf("random: %0d by the model, %0d BUSY across a commit end, %0d from before the reset, %0d NO_ROUTE for the reset",
                  random_matches[MATCH_MODEL], random_matches[MATCH_BUSY],
                  random_matches[MATCH_BEFORE_RESET], random_matches[MATCH_NO_ROUTE]));
-  note($sformatf("random: %0d answers broken, %0d resent, %0d other bad packets, %0d stop requests, %0d flips",
-                 random_lost, random_resent, random_other_bad, random_xoffs, lose_flips));
+  note($sformatf("random: %0d answers broken, %0d commands given up by the tester, %0d resent, %0d other bad packets, %0d stop requests, %0d flips",
+                 random_lost, random_gave_up, random_resent, random_other_bad, random_xoffs,
+                 lose_flips));
   note($sformatf("random: commits done %0d, aborted %0d, cut by reset %0d",
                  seg_done_count[0] + seg_done_count[1] + seg_done_count[2],
                  seg_abort_count[0] + seg_abort_count[1] + seg_abort_count[2],
