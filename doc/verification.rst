@@ -17,15 +17,45 @@ Every chain test (``chain_*``) is marked ``except=verilator`` in the list,
 so ``make test`` runs the chain tests in the second simulator only and the
 unit and link port tests in both. The reason is run time. The open simulator
 runs the chain testbench 8 to 20 times slower than the second simulator (501 s
-against 42 s of wall time for ``chain_reg_read`` in one run), and the whole
-chain set takes about 1,700 s in the second simulator. ``make coverage`` runs
-23 of the shorter chain tests in the open simulator, from a random initial
-state, with assertions on, and fails on a failed test. They were chosen to
-reach every unit and interface of the top level (training, every command,
-framing errors, XOFF, a hub reset, APB in the first cycle after reset, the
-merge, the shift path, power-off and watchdog stops, reloads and the start
-bit). The other chain tests are marked ``except=coverage`` and run in the
-second simulator only, from unknown initial values.
+against 42 s of wall time for ``chain_reg_read`` in one run). ``make coverage``
+runs 23 of the shorter chain tests in the open simulator, from a random
+initial state, with assertions on, and fails on a failed test. They were
+chosen to reach every unit and interface of the top level (training, every
+command, framing errors, XOFF, a hub reset, APB in the first cycle after
+reset, the merge, the shift path, power-off and watchdog stops, reloads and
+the start bit). The other chain tests are marked ``except=coverage``.
+
+In the second simulator every chain test starts its three hubs from random
+two-state values (``start=random`` in the list), while the testbench around
+them starts from unknown values. Each entry takes its own start seed, drawn
+from its name unless the list gives one (``start=random:SEED``). The
+simulator takes one start seed per run, and each hub draws its own values
+from it and its instance path, so the three hubs start differently. The
+bring-up test and the tests that reset a hub after bring-up run a second
+time from unknown values (``start=x``, entries ``chain_*_from_x``), to show
+that reset sets every control state of the hub. These are ``link_train``,
+``seq_reset``, ``seq_wrap``, ``reset_hub0`` to ``reset_hub2``,
+``reset_busy_hub1``, ``reset_busy_hub2``, ``apb_first_cycle``,
+``shift_reset_hub0`` to ``shift_reset_hub2``, ``shift_first_cycle``,
+``shift_random_1`` to ``shift_random_3``, ``mem_reset_bist`` and
+``mem_first_cycle``. Note that the random start mode is marked as a trial in
+the simulator's release and is not compared with a four-state run by the
+simulator itself (``tools/README.rst``). A test that fails from a random start
+and passes from unknown values points at a state that reset leaves alone and
+whose unknown value hid the fault in the four-state run.
+
+The hub drives its pins low only from the first clock edge of reset on, and
+a random start can make it drive a capture, shift or update at that edge.
+The segment models are therefore cleared during bring-up once every hub holds
+its pins low (``dv/README.rst``).
+
+The random start costs no run time. Eight chain tests run side by side from
+both starts took 113 s of wall time from unknown values and 107 s from random
+values. In one run with two jobs on a shared eight-core machine, the 79 chain
+tests took 795 s of summed test time, of which the 18 tests that also run
+from unknown values took 169 s, so the chain set grows by about a fifth.
+A later run of all 97 chain runs with three jobs took 839 s of summed test
+time and 281 s of wall time, and every run passed.
 
 Testbenches
 -----------
@@ -300,8 +330,11 @@ Chain tests
      - a random mix of every command to random hubs, also past the last hub,
        with random banks, chunks, segments, lengths and sequence numbers,
        answers corrupted on the wire and retried, XOFF from the tester and one
-       hub reset per seed. Every answer, update register and update count is
-       checked against the model.
+       hub reset per seed. A command that the tester model gives up on (it
+       loses its receive lock and ends the packet with ABORT) is sent again
+       with the same sequence number. Every answer, update register and update
+       count is checked against the model, and ``SEQ_STATE`` at the end shows
+       that each state-changing command ran once.
    * - ``mem_boot_clean``, ``mem_boot_seven``, ``mem_boot_all8``
      - full-size boots of hub 1 with no fault and with seven and eight
        repaired instances, each within 174,032 cycles

@@ -103,9 +103,11 @@ Figures of this release, each from the make target named.
 | formal proofs | pass | 8 jobs pass, the credit counter bounded to 16 steps | `make formal` |
 | mutants killed | all, at most two waived | 37 rows, all killed, none waived | `make mutants` |
 
-`make test` makes 229 runs: the 75 unit and link port tests under both
-simulators and the 79 chain tests under the second one, with one known failure
-(below). A full `.ci/run` took 24 minutes on eight cores.
+`make test` makes 247 runs: the 75 unit and link port tests under both
+simulators, the 79 chain tests under the second one with the hubs started from
+random values, and the bring-up and the 17 hub reset tests there again from
+unknown values. A full `.ci/run` took 24 minutes on eight cores before the 18
+runs from unknown values were added.
 
 Flip-flops by unit in the default build (`make synth`):
 
@@ -128,7 +130,7 @@ Flip-flops by unit in the default build (`make synth`):
 | --- | --- |
 | the formal proof of the credit counter is bounded to 16 steps, and the Murphi credit model uses a two-flit buffer | full proofs did not finish; see `doc/formal.rst` and `doc/protocol_models.rst` |
 | the worst path before placement is a data path; the reset paths are left untimed until placement buffers the reset net, and place and route is not yet part of the flow | `syn/sbr_top_synth.sdc` gives the reason; `make pnr` is not built |
-| the chain tests run in the second simulator only under `make test`, and 56 of the 79 only there, from unknown values rather than a random two-state start | the open simulator runs the chain testbench 8 to 20 times slower; `make coverage` runs the other 23 in it from a random start (see `doc/verification.rst`) |
-| `chain_shift_random_2` fails in the second simulator and is listed in `dv/tests/known_failures.list` | the tester model loses its receive lock once after a broken answer and aborts the command it is sending, and the random test waits for that command's answer instead of sending it again; a testbench weakness, no hub defect was found behind it |
+| the chain tests run in the second simulator only under `make test`, and 56 of the 79 only there | the open simulator runs the chain testbench 8 to 20 times slower; `make coverage` runs the other 23 in it (see `doc/verification.rst`) |
+| the random start of the hubs in the second simulator uses a mode that its release marks as a trial | the bring-up and the hub reset tests also run from unknown values (see `doc/verification.rst` and `tools/README.rst`) |
 | hub 0 boots in 10,330 cycles in `chain_mem_boot_three`, above the 10,064 that the hub 1 bound would give when scaled to its two small instances | the specification sets a bound for hub 1 only, so the figure is printed and not checked |
 | the staging RAM's platform model ORs the data of overlapping writes and drives X on its read data when not read | gate-level simulation with that model needs care; the RTL simulation model reads X in the same cases, so a read of stale data shows in simulation |
