@@ -48,7 +48,7 @@ GL_NETLIST ?= $(BUILD)/pnr/synth/sbr_top.v
 pnr-gl: tool-check
 	tools/gl_files.sh $(GL_NETLIST) $(BUILD)/pnr/gl
 	GL_FILES=$(abspath $(BUILD)/pnr/gl/netlist.f) python3 dv/run_tests.py --list dv/tests/cases/gate.list \
-	  --jobs $(JOBS) --build $(BUILD)/pnr/gl/test --sim poppy_gl:tools/sim_gate.sh
+	  --jobs $(JOBS) --build $(BUILD)/pnr/gl/test --sim gate:tools/sim_gate.sh
 
 # layout of the default build, then equivalence of the routed netlist and the gate-level tests; results under build/pnr
 .PHONY: pnr
