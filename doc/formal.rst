@@ -28,6 +28,12 @@ The properties are written again as concurrent assertions in checker modules (``
    * - ``fv_repair_sva``, ``fv_seq_sva``
      - ``sbr_repair`` and ``sbr_seq`` of ``tb_memctl``
      - ``dv/formal/tb_memctl_sva.f``
+   * - ``fv_link_rx_sva``
+     - ``sbr_link_rx`` of ``tb_sbr_link_rx``
+     - ``dv/formal/tb_link_rx_sva.f``
+   * - ``fv_link_rx_sva``, ``fv_link_tx_sva``
+     - ``sbr_link_rx`` and ``sbr_link_tx`` of both ports of ``tb_link_port_smoke`` and ``tb_sbr_link_port``
+     - ``dv/formal/tb_link_port_smoke_sva.f``, ``dv/formal/tb_link_port_sva.f``
 
 Receive buffer
 --------------
@@ -214,6 +220,58 @@ A chain update can still fall in the cycle after the request, because the chain 
 
 The checker bound into ``tb_memctl`` checks running only once the march engine has been idle for a cycle, because the march stand-in of that testbench takes up to four cycles to stop.
 
+Link receiver
+-------------
+
+``fv_link_rx`` holds ``sbr_link_rx`` with its CRC and packet framing, and cuts off the Manchester decoder (the line input is tied low). The job reads ``dv/formal/fv_man_rx_cut.sv`` in place of ``sbr_man_rx``, and that module passes on free decoded events from the harness: a data bit with its value, a sync or a violation, at most one per cycle. The receiver is therefore proved for every sequence of decoded events, including events in consecutive cycles, which a real line never gives. Such events can bring an abort in the cycle of a push, and the harness then counts the packet as aborted, because the receive buffer turns the pushed flit into the bad end. The buffer-full input is free.
+
+The harness tells data bits from code bits on its own (six code bits follow each sync, and a violation ends the code word). It follows the flits at the buffer port bit by bit and computes its own CRC-16 over the header and payload bits written, with the bit step of the interface specification. The trailer is taken as the 32 data bits after the last payload flit that the header's length announces, and each of its bits is compared in wire order with ``{16'h0000, crc}`` and with ``{16'h0000, ~crc}``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - check
+   * - ``a_good_crc``
+     - an ``END_GOOD`` is pushed only when every trailer bit matched ``{16'h0000, crc}``, with ``crc`` the harness CRC of the header and payload flits pushed for that packet
+   * - ``a_bad_crc``
+     - an ``END_BAD`` is pushed only when the trailer did not match
+   * - ``a_stomp_flag``, ``a_crc_flag``
+     - the stomped flag comes exactly with an ``END_BAD`` whose trailer is ``{16'h0000, ~crc}``, and the CRC error flag exactly with every other ``END_BAD``
+   * - ``a_end_complete``, ``a_body_counted``, ``a_head_length``
+     - an end is pushed only inside a packet whose header was pushed, after exactly the payload flits of its length field and all 32 trailer bits, and no header with a length above 8 is pushed
+   * - ``a_bits_in_order``, ``a_whole_flit``
+     - bits enter the slot in wire order, a header or payload push follows all 32 bits, and only a header cut short starts again at bit 0, so the CRC covers exactly the pushed flits
+
+Packets of every length from 0 to 8 payload flits are covered by the proof. The proof is by k-induction (depth 3, Yices). Helper assertions (``h_*``) tie the receiver's code word register, packet state, bit count, remaining length, CRC and trailer flags to the harness model, and they name those internal registers and state codes. PDR was run on a first form of the harness that compared the whole trailer word at the end, and had not finished after about five minutes.
+
+The cover task fixes every header and payload bit except bits 20 and 21 (``FV_COVER``), because free bits under the CRC made the search several times slower, and it checks no cover point in the first 80 steps, where none can be reached.
+
+The checker ``fv_link_rx_sva`` takes the decoded events from the decoder outputs inside ``sbr_link_rx``, so its bind names those signals.
+
+Link transmitter
+----------------
+
+``fv_link_tx`` holds ``sbr_link_tx`` with its CRC and cuts off the Manchester encoder. The job reads ``dv/formal/fv_man_tx_cut.sv`` in place of ``sbr_man_tx``, and that module gives the bit time strobe at free cycles, as often as every cycle. The harness reads the half-bit pair on the encoder ports in the cycle after each strobe and decodes it as the line does: two high halves start a symbol, the next pair must be the rest of the sync, six code bits follow, and any other pair is a data bit. The flit stream, the send side state, the credit, stop and marker inputs are free, so the CRC is checked for whatever the source offers. Inserted symbols are limited to those the credit counter inserts (TOKEN, RREQ, XOFF, XON and RACK with free 0 to 4).
+
+The end flit is taken at the bit time of the first trailer bit, and the harness tells that case from a discarded end or from an end that asks for ABORT by the data bit that follows. The trailer expected from then on is ``{16'h0000, crc}`` for ``END_GOOD`` and ``{16'h0000, ~crc}`` for ``END_BAD``, with ``crc`` the harness CRC of every data bit sent since START, and each trailer bit is compared as it leaves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - check
+   * - ``a_trailer_value``
+     - a packet that ends with END sends as its last 32 data bits ``{16'h0000, crc}`` of all data bits before them if its end flit was ``END_GOOD``, and ``{16'h0000, ~crc}`` if it was ``END_BAD``
+   * - ``a_end_after_trailer``, ``a_trailer_last``, ``a_trailer_at_flit_start``
+     - END follows exactly the 32 bits of a trailer that started at a flit boundary with an end flit taken, and no data bit follows a whole trailer
+   * - ``a_line_code``, ``a_code_parity``, ``a_data_in_packet``
+     - every pair is a valid line code, every symbol has even parity, and data bits are sent only inside a packet
+
+The proof is by k-induction (depth 3, Yices). Helper assertions (``h_*``) tie the symbol register, bit index, trailer state, end flag and CRC of the transmitter to the harness model as it stands once the pair of the last bit time is read, including the code word of the symbol in flight, so they too name internal registers. The cover task fixes flit data bits 31 to 2 (``FV_COVER``) and checks no cover point in the first 75 steps.
+
+The checker ``fv_link_tx_sva`` takes the bit time strobe and the half-bit pair from inside ``sbr_link_tx``. Its stream is the real source of each testbench.
+
 Results
 -------
 
@@ -265,5 +323,17 @@ Results
      - PDR, full
      - proved, covers reached in 3 to 21 steps
      - 24 s
+   * - ``fv_link_rx``
+     - receiver with CRC, decoder cut off, 0 to 8 payload flits
+     - k-induction, full, depth 3 (Yices)
+     - proved, covers reached in 86 to 118 steps
+     - 221 s
+   * - ``fv_link_tx``
+     - transmitter with CRC, encoder cut off, free stream
+     - k-induction, full, depth 3 (Yices)
+     - proved, covers reached in 75 to 113 steps
+     - 182 s
 
 The credit proof is bounded because PDR did not converge on it: runs with wires of six and of four items were stopped after 12 to 15 minutes without a result, and k-induction fails up to 24 steps on states that cannot be reached. Sixteen steps cover a marker, its RACK and a full buffer with tokens crossing the marker, and a stale RACK after a loss of lock. Each harness was also run against a unit with one line changed (the retag slot of the buffer, the freed-slot pulse, the route release of the router, the round robin of the merge and the id check of the RACK), and each change was caught. The same was done for the new jobs with a bounded run: the update pulse not withdrawn on a stop in the commit engine (``a_update_not_stopped``), the update given without the check in the chain engine (``a_update_checked``, ``a_ok_updated``), the command engine granted over the commit engine (``a_one_owner_1``) and the acknowledge held without power (``a_ack_needs_request``) were all caught. Removing the final-state condition from memory-ready is not caught, because the sequencer reaches the ready state only with final states, so the condition is redundant.
+
+Both link jobs spend nearly all their time in the cover task, whose deepest trace is a good packet with one payload flit, and the proofs take a few seconds. Their times are from one run of ``make formal-fv_link_rx`` and ``make formal-fv_link_tx`` side by side on the shared machine. The link harnesses were also run against a unit with one line changed, as a bounded run with the helper assertions left out and the cover constraints on. A receiver that ignores a mismatch in trailer bit 7 failed ``a_good_crc`` at step 86, and a transmitter that no longer inverts the CRC after the first bit of a bad end's trailer failed ``a_trailer_value`` at step 75. With the helpers kept, the first change makes the induction step fail on ``h_match``, so the job fails as well.

@@ -206,6 +206,31 @@ set with ``+offset=`` or, where the list gives none, chosen by the seed.
        and its late RACK, a slot read in the cycles around the marker decode,
        and a RACK held back until a flit sent after the marker has arrived)
 
+Link checker tests
+------------------
+
+The ``sva_link_*`` entries run link testbenches again with the CRC checkers of the link receiver and transmitter bound in, as described in Formal checks. A failed checker assertion fails the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - test
+     - testbench and its test
+     - checkers
+   * - ``sva_link_rx``
+     - ``tb_sbr_link_rx``, ``link_rx``
+     - ``fv_link_rx_sva``
+   * - ``sva_link_port_smoke``
+     - ``tb_link_port_smoke``
+     - ``fv_link_rx_sva`` and ``fv_link_tx_sva`` in both ports
+   * - ``sva_link_random``
+     - ``tb_sbr_link_port``, ``link_random_same``
+     - the same
+   * - ``sva_link_noise``
+     - ``tb_sbr_link_port``, ``link_noise_1``
+     - the same
+
 Chain tests
 -----------
 
