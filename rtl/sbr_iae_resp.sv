@@ -211,7 +211,7 @@ module sbr_iae_resp
     end
   end
 
-  assign o_stage_req  = count_r != '0 && head_chunk && phase_r == PHASE_BODY && !(fetched_r && fire);
+  assign o_stage_req = count_r != '0 && head_chunk && phase_r == PHASE_BODY && !(fetched_r && fire);
   assign o_stage_bank = head.bank;
   assign o_stage_addr = {1'b0, head.chunk, body_index_r};
 

@@ -45,139 +45,139 @@ module sbr_top
 );
 
   // upstream port streams
-  flit_t                                      up_rx_flit;
-  logic                                       up_rx_valid;
-  logic                                       up_rx_ready;
-  flit_t                                      up_tx_flit;
-  logic                                       up_tx_valid;
-  logic                                       up_tx_ready;
-  link_state_t                                up_state;
-  link_counters_t                             up_counters;
-  logic                                       up_link_event;
+  flit_t                                          up_rx_flit;
+  logic                                           up_rx_valid;
+  logic                                           up_rx_ready;
+  flit_t                                          up_tx_flit;
+  logic                                           up_tx_valid;
+  logic                                           up_tx_ready;
+  link_state_t                                    up_state;
+  link_counters_t                                 up_counters;
+  logic                                           up_link_event;
 
   // downstream port streams
-  flit_t                                      dn_rx_flit;
-  logic                                       dn_rx_valid;
-  logic                                       dn_rx_ready;
-  flit_t                                      dn_tx_flit;
-  logic                                       dn_tx_valid;
-  logic                                       dn_tx_ready;
-  link_state_t                                dn_state;
-  link_counters_t                             dn_counters;
-  logic                                       dn_link_event;
+  flit_t                                          dn_rx_flit;
+  logic                                           dn_rx_valid;
+  logic                                           dn_rx_ready;
+  flit_t                                          dn_tx_flit;
+  logic                                           dn_tx_valid;
+  logic                                           dn_tx_ready;
+  link_state_t                                    dn_state;
+  link_counters_t                                 dn_counters;
+  logic                                           dn_link_event;
 
   // local commands and responses
-  flit_t                                      cmd_flit;
-  logic                                       cmd_valid;
-  logic                                       cmd_ready;
-  logic                                       cmd_no_route;
-  logic                                       rsp_valid;
-  logic                                       rsp_ready;
-  logic                                       rsp_word_ready;
-  rsp_code_e                                  rsp_code;
-  logic           [          LEN_W-1:0]       rsp_length;
-  seq_t                                       rsp_seq;
-  logic           [          ARG_W-1:0]       rsp_detail;
-  logic           [         FLIT_W-1:0]       rsp_word;
-  flit_t                                      local_flit;
-  logic                                       local_valid;
-  logic                                       local_ready;
+  flit_t                                          cmd_flit;
+  logic                                           cmd_valid;
+  logic                                           cmd_ready;
+  logic                                           cmd_no_route;
+  logic                                           rsp_valid;
+  logic                                           rsp_ready;
+  logic                                           rsp_word_ready;
+  rsp_code_e                                      rsp_code;
+  logic           [              LEN_W-1:0]       rsp_length;
+  seq_t                                           rsp_seq;
+  logic           [              ARG_W-1:0]       rsp_detail;
+  logic           [             FLIT_W-1:0]       rsp_word;
+  flit_t                                          local_flit;
+  logic                                           local_valid;
+  logic                                           local_ready;
 
   // register file ports
-  logic                                       pkt_req;
-  logic                                       pkt_write;
-  reg_addr_t                                  pkt_addr;
-  logic           [               31:0]       pkt_wdata;
-  logic                                       pkt_done;
-  logic           [               31:0]       pkt_rdata;
-  rsp_code_e                                  pkt_status;
-  logic                                       apb_req;
-  logic                                       apb_write;
-  reg_addr_t                                  apb_addr;
-  logic           [               31:0]       apb_wdata;
-  logic                                       apb_done;
-  logic           [               31:0]       apb_rdata;
-  logic                                       apb_error;
-  seq_t                                       seq_expected;
-  logic                                       seq_replay_valid;
-  logic                                       up_stop_req;
-  logic                                       dn_stop_req;
-  logic                                       counters_clear;
+  logic                                           pkt_req;
+  logic                                           pkt_write;
+  reg_addr_t                                      pkt_addr;
+  logic           [                   31:0]       pkt_wdata;
+  logic                                           pkt_done;
+  logic           [                   31:0]       pkt_rdata;
+  rsp_code_e                                      pkt_status;
+  logic                                           apb_req;
+  logic                                           apb_write;
+  reg_addr_t                                      apb_addr;
+  logic           [                   31:0]       apb_wdata;
+  logic                                           apb_done;
+  logic           [                   31:0]       apb_rdata;
+  logic                                           apb_error;
+  seq_t                                           seq_expected;
+  logic                                           seq_replay_valid;
+  logic                                           up_stop_req;
+  logic                                           dn_stop_req;
+  logic                                           counters_clear;
 
   // run configuration and record
-  logic                                       pwr_good;
-  logic                                       wake_req;
-  logic                                       boot_reload;
-  logic                                       start_run;
-  logic                                       bg_solid;
-  logic                                       bg_checker;
-  logic           [    BOOT_WDOG_W-1:0]       wdog_exp;
-  logic           [                3:0]       march_len;
-  march_elem_t    [MARCH_MAX_ELEMS-1:0]       march;
-  logic           [       NUM_MEMS-1:0][ 2:0] record_state;
-  logic           [       NUM_MEMS-1:0][15:0] record_row;
+  logic                                           pwr_good;
+  logic                                           wake_req;
+  logic                                           boot_reload;
+  logic                                           start_run;
+  logic                                           bg_solid;
+  logic                                           bg_checker;
+  logic           [        BOOT_WDOG_W-1:0]       wdog_exp;
+  logic           [                    3:0]       march_len;
+  march_elem_t    [    MARCH_MAX_ELEMS-1:0]       march;
+  logic           [           NUM_MEMS-1:0][ 2:0] record_state;
+  logic           [           NUM_MEMS-1:0][15:0] record_row;
 
   // shift path
-  logic                                       rsp_bank;
-  logic           [    ARG_CHUNK_W-1:0]       rsp_chunk;
-  logic           [      NUM_BANKS-1:0]       read_pending;
-  logic                                       cmd_stage_req;
-  logic                                       cmd_stage_we;
-  logic                                       cmd_stage_bank;
-  logic           [   STAGE_ADDR_W-1:0]       cmd_stage_addr;
-  logic           [         FLIT_W-1:0]       cmd_stage_wdata;
-  logic                                       cmd_stage_grant;
-  logic                                       shift_stage_req;
-  logic                                       shift_stage_we;
-  logic           [   STAGE_ADDR_W-1:0]       shift_stage_addr;
-  logic           [         FLIT_W-1:0]       shift_stage_wdata;
-  logic                                       shift_stage_grant;
-  logic                                       resp_stage_req;
-  logic                                       resp_stage_bank;
-  logic           [   STAGE_ADDR_W-1:0]       resp_stage_addr;
-  logic                                       resp_stage_grant;
-  logic           [      NUM_BANKS-1:0][31:0] stage_rdata;
-  logic                                       commit_start;
-  logic                                       commit_bank;
-  logic           [      ARG_SEG_W-1:0]       commit_seg;
-  logic           [    SHIFT_LEN_W-1:0]       commit_length;
-  logic                                       commit_capture;
-  logic                                       commit_busy;
-  logic                                       commit_active_bank;
-  logic           [    ARG_CHUNK_W-1:0]       commit_last_chunk;
-  logic                                       commit_done;
-  logic                                       commit_abort;
+  logic                                           rsp_bank;
+  logic           [        ARG_CHUNK_W-1:0]       rsp_chunk;
+  logic           [          NUM_BANKS-1:0]       read_pending;
+  logic                                           cmd_stage_req;
+  logic                                           cmd_stage_we;
+  logic                                           cmd_stage_bank;
+  logic           [       STAGE_ADDR_W-1:0]       cmd_stage_addr;
+  logic           [             FLIT_W-1:0]       cmd_stage_wdata;
+  logic                                           cmd_stage_grant;
+  logic                                           shift_stage_req;
+  logic                                           shift_stage_we;
+  logic           [       STAGE_ADDR_W-1:0]       shift_stage_addr;
+  logic           [             FLIT_W-1:0]       shift_stage_wdata;
+  logic                                           shift_stage_grant;
+  logic                                           resp_stage_req;
+  logic                                           resp_stage_bank;
+  logic           [       STAGE_ADDR_W-1:0]       resp_stage_addr;
+  logic                                           resp_stage_grant;
+  logic           [          NUM_BANKS-1:0][31:0] stage_rdata;
+  logic                                           commit_start;
+  logic                                           commit_bank;
+  logic           [          ARG_SEG_W-1:0]       commit_seg;
+  logic           [        SHIFT_LEN_W-1:0]       commit_length;
+  logic                                           commit_capture;
+  logic                                           commit_busy;
+  logic                                           commit_active_bank;
+  logic           [        ARG_CHUNK_W-1:0]       commit_last_chunk;
+  logic                                           commit_done;
+  logic                                           commit_abort;
 
   // memory side
-  logic                                       seq_running;
-  logic           [   SEQ_STATUS_W-1:0]       seq_status;
-  logic           [          IRQ_W-1:0]       seq_irq_events;
-  logic                                       record_write;
-  logic                                       seq_stop;
-  logic                                       seq_timeout;
-  logic                                       engine_stop;
-  logic                                       bist_start;
-  logic           [       NUM_MEMS-1:0]       bist_group;
-  logic                                       bist_busy;
-  logic                                       bist_done;
-  logic                                       bist_fail;
-  logic           [    MEM_INDEX_W-1:0]       bist_fail_mem;
-  logic           [ADDR_W-MEM_COL_BITS-1:0]   bist_fail_row;
-  logic                                       live_clear;
-  logic                                       live_rerun;
-  logic                                       pass_done;
-  logic                                       rerun_done;
-  logic                                       record_copy;
-  logic                                       chain_start;
-  chain_mode_e                                chain_mode;
-  logic                                       chain_busy;
-  logic                                       chain_done;
-  logic                                       chain_ok;
-  logic           [       NUM_MEMS-1:0][ 2:0] live_state;
-  logic           [       NUM_MEMS-1:0]       live_timeout;
-  logic           [       NUM_MEMS-1:0][15:0] live_row;
-  logic           [       NUM_MEMS-1:0]       live_allocated;
-  logic           [       NUM_MEMS-1:0]       live_unrepairable;
+  logic                                           seq_running;
+  logic           [       SEQ_STATUS_W-1:0]       seq_status;
+  logic           [              IRQ_W-1:0]       seq_irq_events;
+  logic                                           record_write;
+  logic                                           seq_stop;
+  logic                                           seq_timeout;
+  logic                                           engine_stop;
+  logic                                           bist_start;
+  logic           [           NUM_MEMS-1:0]       bist_group;
+  logic                                           bist_busy;
+  logic                                           bist_done;
+  logic                                           bist_fail;
+  logic           [        MEM_INDEX_W-1:0]       bist_fail_mem;
+  logic           [ADDR_W-MEM_COL_BITS-1:0]       bist_fail_row;
+  logic                                           live_clear;
+  logic                                           live_rerun;
+  logic                                           pass_done;
+  logic                                           rerun_done;
+  logic                                           record_copy;
+  logic                                           chain_start;
+  chain_mode_e                                    chain_mode;
+  logic                                           chain_busy;
+  logic                                           chain_done;
+  logic                                           chain_ok;
+  logic           [           NUM_MEMS-1:0][ 2:0] live_state;
+  logic           [           NUM_MEMS-1:0]       live_timeout;
+  logic           [           NUM_MEMS-1:0][15:0] live_row;
+  logic           [           NUM_MEMS-1:0]       live_allocated;
+  logic           [           NUM_MEMS-1:0]       live_unrepairable;
 
   // power controller inputs
   sbr_sync u_pwr_good_sync (
@@ -267,50 +267,50 @@ module sbr_top
   sbr_iae_cmd #(
       .NUM_SEGS(NUM_SEGS)
   ) u_iae_cmd (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cmd_flit        (cmd_flit),
-      .i_cmd_valid       (cmd_valid),
-      .o_cmd_ready       (cmd_ready),
-      .i_cmd_no_route    (cmd_no_route),
-      .o_pkt_req         (pkt_req),
-      .o_pkt_write       (pkt_write),
-      .o_pkt_addr        (pkt_addr),
-      .o_pkt_wdata       (pkt_wdata),
-      .i_pkt_done        (pkt_done),
-      .i_pkt_rdata       (pkt_rdata),
-      .i_pkt_status      (pkt_status),
-      .o_seq_expected    (seq_expected),
-      .o_seq_replay_valid(seq_replay_valid),
-      .o_rsp_valid       (rsp_valid),
-      .i_rsp_ready       (rsp_ready),
-      .i_rsp_word_ready  (rsp_word_ready),
-      .o_rsp_code        (rsp_code),
-      .o_rsp_length      (rsp_length),
-      .o_rsp_seq         (rsp_seq),
-      .o_rsp_detail      (rsp_detail),
-      .o_rsp_word        (rsp_word),
-      .o_rsp_bank        (rsp_bank),
-      .o_rsp_chunk       (rsp_chunk),
-      .i_pwr_good        (pwr_good),
-      .o_stage_req       (cmd_stage_req),
-      .o_stage_we        (cmd_stage_we),
-      .o_stage_bank      (cmd_stage_bank),
-      .o_stage_addr      (cmd_stage_addr),
-      .o_stage_wdata     (cmd_stage_wdata),
-      .i_stage_grant     (cmd_stage_grant),
-      .i_stage_rdata     (stage_rdata),
-      .o_commit_start    (commit_start),
-      .o_commit_bank     (commit_bank),
-      .o_commit_seg      (commit_seg),
-      .o_commit_length   (commit_length),
-      .o_commit_capture  (commit_capture),
-      .i_commit_busy     (commit_busy),
-      .i_commit_bank     (commit_active_bank),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cmd_flit         (cmd_flit),
+      .i_cmd_valid        (cmd_valid),
+      .o_cmd_ready        (cmd_ready),
+      .i_cmd_no_route     (cmd_no_route),
+      .o_pkt_req          (pkt_req),
+      .o_pkt_write        (pkt_write),
+      .o_pkt_addr         (pkt_addr),
+      .o_pkt_wdata        (pkt_wdata),
+      .i_pkt_done         (pkt_done),
+      .i_pkt_rdata        (pkt_rdata),
+      .i_pkt_status       (pkt_status),
+      .o_seq_expected     (seq_expected),
+      .o_seq_replay_valid (seq_replay_valid),
+      .o_rsp_valid        (rsp_valid),
+      .i_rsp_ready        (rsp_ready),
+      .i_rsp_word_ready   (rsp_word_ready),
+      .o_rsp_code         (rsp_code),
+      .o_rsp_length       (rsp_length),
+      .o_rsp_seq          (rsp_seq),
+      .o_rsp_detail       (rsp_detail),
+      .o_rsp_word         (rsp_word),
+      .o_rsp_bank         (rsp_bank),
+      .o_rsp_chunk        (rsp_chunk),
+      .i_pwr_good         (pwr_good),
+      .o_stage_req        (cmd_stage_req),
+      .o_stage_we         (cmd_stage_we),
+      .o_stage_bank       (cmd_stage_bank),
+      .o_stage_addr       (cmd_stage_addr),
+      .o_stage_wdata      (cmd_stage_wdata),
+      .i_stage_grant      (cmd_stage_grant),
+      .i_stage_rdata      (stage_rdata),
+      .o_commit_start     (commit_start),
+      .o_commit_bank      (commit_bank),
+      .o_commit_seg       (commit_seg),
+      .o_commit_length    (commit_length),
+      .o_commit_capture   (commit_capture),
+      .i_commit_busy      (commit_busy),
+      .i_commit_bank      (commit_active_bank),
       .i_commit_last_chunk(commit_last_chunk),
-      .i_commit_done     (commit_done),
-      .i_commit_abort    (commit_abort),
-      .i_read_pending    (read_pending)
+      .i_commit_done      (commit_done),
+      .i_commit_abort     (commit_abort),
+      .i_read_pending     (read_pending)
   );
 
   sbr_iae_resp #(
