@@ -92,7 +92,7 @@ package sbr_mem_model_pkg;
   bit exp_may_expire[MM_HUBS];
   int unsigned exp_exponent[MM_HUBS];
 
-  // live states when the run began, for a reload and for what a stop keeps
+  // live states when the run began, kept until the hub has seen the start
   logic [2:0] start_state[MM_HUBS][MM_MEMS];
   logic [15:0] start_row[MM_HUBS][MM_MEMS];
   logic start_timeout[MM_HUBS][MM_MEMS];
@@ -758,10 +758,12 @@ package sbr_mem_model_pkg;
     timeout = 1'b0;
 
     if (exp_reload_op[hub] && shifts < operation_end(hub, 0)) begin
-      from_start = 1'b1;
+      // the reload clears the live states as soon as the hub sees the wake
+      if (cycle < run_start_cycle[hub] + 2) from_start = 1'b1;
+      else if (cycle < run_start_cycle[hub] + 16) known = 1'b0;
     end else if (exp_reload_op[hub] && shifts == operation_end(hub, 0)) begin
-      // between the reload check and the clearing load
-      known = 1'b0;
+      // between the reload check and the copy or the clearing load
+      if (exp_reload_ok[hub]) known = 1'b0;
     end else if (exp_reload_ok[hub]) begin
       known = 1'b0;
     end else if (phase == PHASE_WAIT) begin
@@ -795,8 +797,7 @@ package sbr_mem_model_pkg;
       end
     end
 
-    // a reload leaves the live states alone until it copies the record, since a final state
-    // keeps its timeout flag until a run clears it or a reload copies the record
+    // states of the earlier wake, until the hub has seen the start
     if (from_start) begin
       state = start_state[hub][m];
       row = start_row[hub][m];

@@ -811,7 +811,10 @@ module tb_memctl
         checks++;
         for (int i = 0; i < int'(NUM_MEMS); i++) begin
           bit unfinished;
-          unfinished = snap[i] == MEM_NOT_RUN || snap[i] == MEM_ALLOCATED;
+          // a reload clears the live states at its start, so before its update pulse every
+          // instance is unfinished whatever the earlier wake left
+          unfinished = snap[i] == MEM_NOT_RUN || snap[i] == MEM_ALLOCATED ||
+              (reload && chain_updates == 0);
           if (unfinished && (live_state[i] != MEM_UNREPAIRABLE || !live_timeout[i]))
             fail($sformatf("live %0d not timed out", i));
           if (!unfinished && (live_state[i] != snap[i] || live_timeout[i] != snap_timeout[i]))
