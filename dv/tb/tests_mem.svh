@@ -1006,6 +1006,113 @@
                      power_boot_cycles(2), chain_length(2)));
   endtask
 
+  // the watchdog expires in the chain load of a reload, with REPAIRED and PASS states from the
+  // last wake; nothing of that wake may count as final
+  task automatic test_mem_reload_expiry();
+    localparam int unsigned HUB = 2;
+    int unsigned exponent = floor_log2(operation_end(HUB, 0) - 1);
+    logic [2:0] record_state[MM_MEMS];
+    logic [15:0] record_row[MM_MEMS];
+    longint unsigned shift_end;
+    longint unsigned copy_cycle;
+    int unsigned updates;
+    bit ok;
+
+    // wake 1: bist repairs row 17 of instance 2
+    mem_setup();
+    mem_add_stuck(HUB, 2, 17, 1, 4, 1'b1);
+    mem_boot(HUB, "bist before the reload");
+    for (int m = 0; m < mem_count(HUB); m++) begin
+      if (m == 2) expect_plan(HUB, m, ST_REPAIRED, 17);
+      else expect_plan(HUB, m, ST_PASS);
+      record_state[m] = reg_record_state[HUB][m];
+      record_row[m] = reg_record_row[HUB][m];
+    end
+    mem_sleep(HUB);
+    clear_irq(HUB);
+    if (failed) return;
+
+    // wake 2: reload with a watchdog shorter than its chain load
+    if (exponent < 5) begin
+      fail($sformatf("hub %0d: chain load of %0d shifts too short for a watchdog", HUB,
+                     operation_end(HUB, 0)));
+      return;
+    end
+    boot_ctrl_write(HUB, 32'h0000_0011 | (exponent << BOOT_WDOG_LSB), "reload, short watchdog");
+    predict_boot_step(HUB);
+    if (!exp_reload_ok[HUB]) fail("model: the reload does not complete without the watchdog");
+    model_step(STEP_STARTED, HUB);
+    power_wake(HUB, 1'b1);
+    power_wait_ready(HUB, (1 << exponent) + 2000, ok);
+    if (!ok) begin
+      fail("reload expiry: no memory ready after the watchdog expiry");
+      return;
+    end
+    $display("reload expiry: memory ready %0d cycles after wake, exponent %0d, %0d of %0d shifts",
+             power_boot_cycles(HUB), exponent, shift_cycle[HUB].size(), operation_end(HUB, 0));
+    if (power_boot_cycles(HUB) < (1 << exponent))
+      fail($sformatf("reload expiry: memory ready after %0d cycles, before the watchdog of %0d",
+                     power_boot_cycles(HUB), 1 << exponent));
+    if (shift_cycle[HUB].size() >= operation_end(HUB, 0))
+      fail("reload expiry: the chain load ended before the expiry");
+    if (mem_ready[HUB] !== 1'b1 || wake_ack[HUB] !== 1'b1)
+      fail($sformatf("reload expiry: o_mem_ready %b o_wake_ack %b", mem_ready[HUB],
+                     wake_ack[HUB]));
+    model_step(STEP_EXPIRED, HUB);
+    for (int m = 0; m < mem_count(HUB); m++) begin
+      if (live_state[HUB][m] !== ST_UNREPAIRABLE || live_timeout[HUB][m] !== 1'b1 ||
+          live_mask[HUB][m][4:0] !== 5'h1f)
+        fail($sformatf("model: mem %0d %s timeout %b after the expiry, planned UNREPAIRABLE %s", m,
+                       state_name(live_state[HUB][m]), live_timeout[HUB][m], "with the timeout"));
+      if (reg_record_state[HUB][m] !== record_state[m] || reg_record_row[HUB][m] !== record_row[m])
+        fail($sformatf("model: record %0d changed by the expiry", m));
+    end
+    check_mem_registers(HUB, "after the expiry in a reload");
+    power_cycles(HUB, 1000);
+    if (power_updates(HUB) != 0)
+      fail($sformatf("reload expiry: %0d repair update pulses in the wake", power_updates(HUB)));
+    model_step(STEP_STOP_LATCHES, HUB, power_updates(HUB));
+    model_step(STEP_LATCHES, HUB, 0, "after the expiry in a reload");
+    apb_check_read(HUB, REG_SEQ_STATUS, "SEQ_STATUS 1000 cycles after the expiry");
+    check_mem_errors(HUB);
+    mem_sleep(HUB);
+    clear_irq(HUB);
+
+    // wake 3: the record left by wake 1 reloads and clears the timeout flags
+    boot_ctrl_write(HUB, 32'h0000_1411, "reload");
+    mem_boot(HUB, "reload after the expiry");
+    expect_plan(HUB, 2, ST_REPAIRED, 17);
+    if (failed) return;
+
+    // an expiry between the last chain shift and the copy needs a power of two in that window
+    shift_end = shift_cycle[HUB][$] - run_start_cycle[HUB];
+    copy_cycle = power_boot_cycles(HUB);
+    exponent = floor_log2(copy_cycle - 1);
+    if ((64'd1 << exponent) <= shift_end) begin
+      note($sformatf("reload expiry: no watchdog between the last shift (%0d) and the copy (%0d)",
+                     shift_end, copy_cycle));
+      return;
+    end
+    mem_sleep(HUB);
+    clear_irq(HUB);
+    boot_ctrl_write(HUB, 32'h0000_0011 | (exponent << BOOT_WDOG_LSB), "reload, watchdog at the copy");
+    predict_boot_step(HUB);
+    model_step(STEP_STARTED, HUB);
+    power_wake(HUB, 1'b1);
+    power_wait_ready(HUB, (1 << exponent) + 2000, ok);
+    if (!ok) begin
+      fail("reload expiry: no memory ready after an expiry at the copy");
+      return;
+    end
+    updates = power_updates(HUB);
+    model_step(STEP_EXPIRED, HUB);
+    check_mem_registers(HUB, "after an expiry at the copy");
+    power_cycles(HUB, 1000);
+    if (power_updates(HUB) != updates)
+      fail("reload expiry: repair update pulse after an expiry at the copy");
+    check_mem_errors(HUB);
+  endtask
+
   // random runs on every hub at once
 
   localparam int unsigned RANDOM_ROUNDS = 6;
@@ -1407,6 +1514,7 @@
       "mem_first_cycle",
       "mem_repair_again",
       "mem_reload_after_off",
+      "mem_reload_expiry",
       "mem_random_1",
       "mem_random_2",
       "mem_random_3": return 1'b1;
@@ -1611,6 +1719,14 @@
     wait (mem_started);
     if (mem_selected == "mem_reload_after_off") begin
       test_mem_reload_after_off();
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (mem_started);
+    if (mem_selected == "mem_reload_expiry") begin
+      test_mem_reload_expiry();
       mem_finished = 1'b1;
     end
   end
