@@ -23,6 +23,7 @@ module tb_bist;
       240
   };
   localparam int unsigned SINGLE_WORDS[1] = '{32};
+  localparam int unsigned DEFAULT_WORDS[2] = '{512, 512};
 
   logic clk = 1'b0;
   always #5 clk = !clk;
@@ -77,6 +78,17 @@ module tb_bist;
       .i_clk(clk)
   );
 
+  tb_bist_env #(
+      .NUM_MEMS    (2),
+      .ADDR_W      (9),
+      .MEM_WORDS   (DEFAULT_WORDS),
+      .MEM_COL_BITS(2),
+      .SIZE_DEFAULT(1'b1),
+      .NAME        ("2x512 default size")
+  ) u_env_default (
+      .i_clk(clk)
+  );
+
   string test;
   int unsigned seed;
   bit known;
@@ -91,7 +103,8 @@ module tb_bist;
   end
 
   function automatic int errors();
-    return u_env8.errors + u_env4.errors + u_env2.errors + u_env16.errors + u_env1.errors;
+    return u_env8.errors + u_env4.errors + u_env2.errors + u_env16.errors + u_env1.errors +
+        u_env_default.errors;
   endfunction
 
   initial begin
@@ -125,6 +138,7 @@ module tb_bist;
         u_env16.test_random(12);
         u_env1.test_random(20);
       end
+      "unit_bist_default_size": u_env_default.test_full_size();
       default: known = 1'b0;
     endcase
 

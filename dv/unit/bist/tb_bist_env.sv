@@ -6,6 +6,7 @@ module tb_bist_env
     parameter int unsigned ADDR_W = 11,
     parameter int unsigned MEM_WORDS[NUM_MEMS] = '{default: 2048},
     parameter int unsigned MEM_COL_BITS = 2,
+    parameter bit SIZE_DEFAULT = 1'b0,
     parameter string NAME = "env"
 ) (
     input logic i_clk
@@ -41,33 +42,63 @@ module tb_bist_env
   logic [NUM_MEMS-1:0] tb_sel;
   logic [NUM_MEMS-1:0][31:0] tb_rdata;
 
-  sbr_bist #(
-      .NUM_MEMS    (NUM_MEMS),
-      .ADDR_W      (ADDR_W),
-      .MEM_WORDS   (MEM_WORDS),
-      .MEM_COL_BITS(MEM_COL_BITS)
-  ) u_dut (
-      .i_clk       (i_clk),
-      .i_rst_n     (rst_n),
-      .i_start     (start),
-      .i_group     (group),
-      .i_drop      (drop),
-      .i_stop      (stop),
-      .i_march_len (march_len),
-      .i_march     (march),
-      .i_bg_solid  (bg_solid),
-      .i_bg_checker(bg_checker),
-      .o_busy      (busy),
-      .o_done      (done),
-      .o_fail      (fail),
-      .o_fail_mem  (fail_mem),
-      .o_fail_row  (fail_row),
-      .o_tb_addr   (tb_addr),
-      .o_tb_wdata  (tb_wdata),
-      .o_tb_we     (tb_we),
-      .o_tb_sel    (tb_sel),
-      .i_tb_rdata  (tb_rdata)
-  );
+  // with SIZE_DEFAULT the unit takes its own instance sizes, which MEM_WORDS must then match
+  if (SIZE_DEFAULT) begin : g_size_default
+    sbr_bist #(
+        .NUM_MEMS    (NUM_MEMS),
+        .ADDR_W      (ADDR_W),
+        .MEM_COL_BITS(MEM_COL_BITS)
+    ) u_dut (
+        .i_clk       (i_clk),
+        .i_rst_n     (rst_n),
+        .i_start     (start),
+        .i_group     (group),
+        .i_drop      (drop),
+        .i_stop      (stop),
+        .i_march_len (march_len),
+        .i_march     (march),
+        .i_bg_solid  (bg_solid),
+        .i_bg_checker(bg_checker),
+        .o_busy      (busy),
+        .o_done      (done),
+        .o_fail      (fail),
+        .o_fail_mem  (fail_mem),
+        .o_fail_row  (fail_row),
+        .o_tb_addr   (tb_addr),
+        .o_tb_wdata  (tb_wdata),
+        .o_tb_we     (tb_we),
+        .o_tb_sel    (tb_sel),
+        .i_tb_rdata  (tb_rdata)
+    );
+  end else begin : g_size_given
+    sbr_bist #(
+        .NUM_MEMS    (NUM_MEMS),
+        .ADDR_W      (ADDR_W),
+        .MEM_WORDS   (MEM_WORDS),
+        .MEM_COL_BITS(MEM_COL_BITS)
+    ) u_dut (
+        .i_clk       (i_clk),
+        .i_rst_n     (rst_n),
+        .i_start     (start),
+        .i_group     (group),
+        .i_drop      (drop),
+        .i_stop      (stop),
+        .i_march_len (march_len),
+        .i_march     (march),
+        .i_bg_solid  (bg_solid),
+        .i_bg_checker(bg_checker),
+        .o_busy      (busy),
+        .o_done      (done),
+        .o_fail      (fail),
+        .o_fail_mem  (fail_mem),
+        .o_fail_row  (fail_row),
+        .o_tb_addr   (tb_addr),
+        .o_tb_wdata  (tb_wdata),
+        .o_tb_we     (tb_we),
+        .o_tb_sel    (tb_sel),
+        .i_tb_rdata  (tb_rdata)
+    );
+  end
 
   function automatic void error(string text);
     errors++;
@@ -426,6 +457,25 @@ module tb_bist_env
     $display("%s: march c- over %0d instances: %0d cycles (bound %0d), %0d fails", NAME, k, cycles,
              bound, fail_count);
     if (cycles > bound) error($sformatf("%0d cycles, bound %0d", cycles, bound));
+  endtask
+
+  // march c- over every instance with faults in the first and the last word
+  task automatic test_full_size();
+    int unsigned cycles;
+    logic [NUM_MEMS-1:0] all = '1;
+    clear_faults();
+    for (int i = 0; i < NUM_MEMS; i++) begin
+      mems[i].add_fault(FAULT_STUCK, 0, i, 1'b1);
+      mems[i].add_fault(FAULT_STUCK, MEM_WORDS[i] - 1, 31 - i, 1'b1);
+    end
+    reset_unit(2);
+    start_pass(all, MARCH_C_MINUS_LEN, MARCH_C_MINUS, 1'b1, 1'b0);
+    expect_fails("first and last word");
+    wait_done(cycles);
+    check_complete();
+    $display("%s: march c- over %0d instances of %0d words: %0d cycles, %0d fails", NAME, NUM_MEMS,
+             MEM_WORDS[0], cycles, fail_count);
+    monitor_on = 1'b0;
   endtask
 
   task automatic test_backgrounds();
