@@ -5,10 +5,11 @@ The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. They worked concrete cases
 through it step by step and reported faults they could show. A second review
 of the plan added cases R1 to R5, and a review of the changed staging store
-added L1. The tables keep each failing case, its severity, the fix now in the
-specification, and the test or run that covers it. Every test named here is
-in the regression list and runs under both simulators in ``make test``,
-unless its row says otherwise.
+added L1. Two defects found in the RTL after it was written (F1 and F2) are
+kept in the same form. The tables keep each failing case, its severity, the
+fix now in the specification, and the test or run that covers it. Every test
+named here is in the regression list and runs under both simulators in
+``make test``, unless its row says otherwise.
 
 First review
 ------------
@@ -144,3 +145,26 @@ the plan after the first review. Both changed the specification.
      - high
      - The expected number skips 0 after 255, so 0 is expected only after a reset.
      - ``unit_engine`` (wrap and reset), ``chain_seq_wrap``
+
+Defects found in the RTL
+------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - Hub of 4 instances. In wake 1 a BIST run finds row 17 of instance 2 failing and repairs it. In wake 2, in boot mode 1, the watchdog expires before the reload's chain update. Memory-ready rises with ``LIVE[2]`` REPAIRED and its timeout flag clear, although no repair was shifted into the chain in this wake.
+     - high
+     - A reload first makes every live state NOT_RUN with row 0 and its timeout flag clear, as a BIST run does. An expiry before the copy then leaves every instance UNREPAIRABLE with its timeout flag.
+     - ``chain_mem_reload_expiry``, ``unit_memctl_watchdog``
+   * - F2
+     - A build with ``ADDR_W`` of 10 or less and the default instance size of 2,048 words never selects an instance in the march, so every instance passes untested.
+     - high
+     - ``MEM_WORDS`` defaults to 2^ADDR_W, and elaboration refuses an instance size that does not fit ``ADDR_W``.
+     - ``unit_bist_default_size``

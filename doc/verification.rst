@@ -100,13 +100,16 @@ Testbenches
        by each instance and every fail report. March C- over 1, 2 and 8
        instances against the cycle bound, both backgrounds, custom and random
        programs, instances of different sizes, drops in mid-element, stops,
-       resets in mid-pass.
+       resets in mid-pass. One build at ``ADDR_W`` = 9 keeps the default
+       instance size and is marched over its first and last word.
    * - ``tb_memctl``
      - ``sbr_repair`` and ``sbr_seq``
      - A march stand-in that reports chosen fails, a repair chain model that
        can be broken, and an expected-state model. Boots with repairs and
        unrepairable instances, chain check failures in each chain operation,
-       valid and invalid reloads, watchdog expiry, power-off in every
+       valid and invalid reloads, watchdog expiry (in a reload, every
+       instance ends UNREPAIRABLE with its timeout flag before the reload's
+       update pulse), power-off in every
        sequencer state, the start bit, resets in mid-run. Sweeps place the
        watchdog expiry and the power-off request a few cycles around the end
        of a failing repair chain and around the record write.
@@ -336,6 +339,15 @@ Chain tests
        ``mem_reload_after_off``
      - reloads of a valid record, of invalid entries and with a failing chain
        check, and a reload after a power-off in the re-run
+   * - ``mem_reload_expiry``
+     - a reload of hub 2 whose watchdog, 2^6 cycles from the model's chain
+       length, expires before the reload's update pulse while the live states
+       of the earlier wake hold a repair. Every instance must end UNREPAIRABLE
+       with its timeout flag, with the watchdog interrupt, memory-ready, no
+       update pulse and the record unchanged. A clean reload follows. An
+       expiry between the last chain shift and the copy needs a power of two
+       in a window of about 4 cycles, and no hub of the chain has one, so the
+       test prints that it is left out.
    * - ``mem_chain_broken``
      - a stuck chain return in a BIST run, then the chain mended
    * - ``mem_start_bit``
