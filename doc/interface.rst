@@ -176,7 +176,7 @@ Ports
      - 11
      - test bus address width
    * - ``MEM_WORDS``
-     - 2,048 each
+     - 2^ADDR_W each
      - words of each instance, up to 2^ADDR_W, a multiple of the row size
    * - ``MEM_COL_BITS``
      - 2
