@@ -725,7 +725,9 @@ module tb_chain;
 
   // The transfer and check tasks below are called from many places. Each call only
   // hands its arguments to one serving process, because the simulator would
-  // otherwise copy the whole task body into every caller.
+  // otherwise copy the whole task body into every caller. The handshakes loop on an event
+  // control instead of using wait(), because the open simulator wakes a process blocked in
+  // wait() at every evaluation of every time step.
   bit apb_req = 1'b0;
   int unsigned apb_hub;
   bit apb_write_bit;
@@ -740,14 +742,14 @@ module tb_chain;
   task automatic apb_xfer(int unsigned h, bit write, logic [11:0] addr, logic [31:0] wdata,
                           output logic [31:0] rdata, output bit err, output int unsigned waits,
                           input bit at_once = 1'b0);
-    wait (!apb_req);
+    while (apb_req) @(apb_req);
     apb_hub = h;
     apb_write_bit = write;
     apb_addr = addr;
     apb_wdata = wdata;
     apb_at_once = at_once;
     apb_req = 1'b1;
-    wait (!apb_req);
+    while (apb_req) @(apb_req);
     rdata = apb_rdata;
     err   = apb_err;
     waits = apb_waits;
@@ -755,7 +757,7 @@ module tb_chain;
 
   initial begin
     forever begin
-      wait (apb_req);
+      while (!apb_req) @(apb_req);
       apb_serve(apb_hub, apb_write_bit, apb_addr, apb_wdata, apb_rdata, apb_err, apb_waits,
                 apb_at_once);
       apb_req = 1'b0;
@@ -809,30 +811,30 @@ module tb_chain;
   string check_what;
 
   task automatic apb_check_read(int unsigned h, int unsigned word_addr, string what);
-    wait (!check_req);
+    while (check_req) @(check_req);
     check_write = 1'b0;
     check_hub   = h;
     check_addr  = word_addr;
     check_what  = what;
     check_req   = 1'b1;
-    wait (!check_req);
+    while (check_req) @(check_req);
   endtask
 
   task automatic apb_check_write(int unsigned h, int unsigned word_addr, logic [31:0] data,
                                  string what);
-    wait (!check_req);
+    while (check_req) @(check_req);
     check_write = 1'b1;
     check_hub   = h;
     check_addr  = word_addr;
     check_data  = data;
     check_what  = what;
     check_req   = 1'b1;
-    wait (!check_req);
+    while (check_req) @(check_req);
   endtask
 
   initial begin
     forever begin
-      wait (check_req);
+      while (!check_req) @(check_req);
       if (check_write) apb_serve_check_write(check_hub, check_addr, check_data, check_what);
       else apb_serve_check_read(check_hub, check_addr, check_what);
       check_req = 1'b0;
@@ -901,7 +903,7 @@ module tb_chain;
     word_t words[$];
     int unsigned status;
     bit got;
-    wait (collector_on);
+    while (!collector_on) @(collector_on);
     forever begin
       tester.get_packet(words, status, 64, got);
       if (got) begin
@@ -999,18 +1001,18 @@ module tb_chain;
   word_t predict_rsp[$];
 
   task automatic predict(word_t cmd[$], bit commit, output int unsigned hub, output word_t rsp[$]);
-    wait (!predict_req);
+    while (predict_req) @(predict_req);
     predict_cmd = cmd;
     predict_commit = commit;
     predict_req = 1'b1;
-    wait (!predict_req);
+    while (predict_req) @(predict_req);
     hub = predict_hub;
     rsp = predict_rsp;
   endtask
 
   initial begin
     forever begin
-      wait (predict_req);
+      while (!predict_req) @(predict_req);
       model_command(predict_cmd, predict_commit, predict_hub, predict_rsp);
       predict_req = 1'b0;
     end
@@ -1022,17 +1024,17 @@ module tb_chain;
   int unsigned expect_timeout;
 
   task automatic expect_cmd(string what, word_t cmd[$], int unsigned timeout_cycles = RSP_TIMEOUT);
-    wait (!expect_req);
+    while (expect_req) @(expect_req);
     expect_what = what;
     expect_cmd_words = cmd;
     expect_timeout = timeout_cycles;
     expect_req = 1'b1;
-    wait (!expect_req);
+    while (expect_req) @(expect_req);
   endtask
 
   initial begin
     forever begin
-      wait (expect_req);
+      while (!expect_req) @(expect_req);
       serve_expect_cmd(expect_what, expect_cmd_words, expect_timeout);
       expect_req = 1'b0;
     end
@@ -2854,11 +2856,56 @@ module tb_chain;
 
   // test selection
 
+  // The register and noise tests run in processes of their own, as the shift and memory tests
+  // do, so that each becomes a C++ function of its own in the open simulator. Each takes over
+  // the random state of the selecting process and draws the numbers it drew there. The
+  // processes are declared last, because the second simulator seeds every process of the
+  // module in the order of declaration.
+  string reg_selected = "";
+  string reg_randstate;
+  bit reg_started = 1'b0;
+  bit reg_finished = 1'b0;
+  int unsigned noise_seed;
+  int unsigned noise_commands;
+
+  function automatic bit is_reg_test(string name);
+    case (name)
+      "link_train",
+      "ping",
+      "reg_read",
+      "reg_write",
+      "hop_past_end",
+      "bad_crc",
+      "abort",
+      "seq_retry",
+      "seq_reset",
+      "seq_wrap",
+      "merge",
+      "hold",
+      "xoff_tester",
+      "xoff_dn",
+      "reset_hub0",
+      "reset_hub1",
+      "reset_hub2",
+      "reset_busy_hub1",
+      "reset_busy_hub2",
+      "apb_collide",
+      "apb_first_cycle",
+      "latency": return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  task automatic run_reg_test(string name);
+    reg_selected = name;
+    reg_randstate = process::self().get_randstate();
+    reg_started = 1'b1;
+    while (!reg_finished) @(reg_finished);
+  endtask
+
   initial begin
     longint unsigned limit;
-    int unsigned seed;
     int unsigned soak;
-    seed = 1;
     soak = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "link_train";
     // a soak scales the watchdog with its length
@@ -2866,45 +2913,231 @@ module tb_chain;
     if ($value$plusargs("watchdog=%d", limit)) watchdog_limit = limit;
     bring_up();
     if (!failed) begin
-      case (test_name)
-        "link_train": test_link_train();
-        "ping": test_ping();
-        "reg_read": test_reg_read();
-        "reg_write": test_reg_write();
-        "hop_past_end": test_hop_past_end();
-        "bad_crc": test_bad_crc();
-        "abort": test_abort();
-        "seq_retry": test_seq_retry();
-        "seq_reset": test_seq_reset();
-        "seq_wrap": test_seq_wrap();
-        "merge": test_merge();
-        "hold": test_hold();
-        "xoff_tester": test_xoff_tester();
-        "xoff_dn": test_xoff_dn();
-        "reset_hub0": test_reset_hub(0);
-        "reset_hub1": test_reset_hub(1);
-        "reset_hub2": test_reset_hub(2);
-        "reset_busy_hub1": test_reset_busy(1);
-        "reset_busy_hub2": test_reset_busy(2);
-        "apb_collide": test_apb_collide();
-        "apb_first_cycle": test_apb_first_cycle();
-        "latency": test_latency();
-        default: begin
-          bit found_shift;
-          bit found_mem;
-          run_shift_test(test_name, found_shift);
-          if (!found_shift) run_mem_test(test_name, found_mem);
-          if (found_shift || found_mem) begin
-          end else if (test_name.len() > 6 && test_name.substr(0, 5) == "noise_") begin
-            seed = test_name.substr(6, test_name.len() - 1).atoi();
-            test_noise(seed, (soak > 0) ? soak : 100);
-          end else begin
-            fail($sformatf("unknown test %s", test_name));
-          end
+      if (is_reg_test(test_name)) begin
+        run_reg_test(test_name);
+      end else begin
+        bit found_shift;
+        bit found_mem;
+        run_shift_test(test_name, found_shift);
+        if (!found_shift) run_mem_test(test_name, found_mem);
+        if (found_shift || found_mem) begin
+        end else if (test_name.len() > 6 && test_name.substr(0, 5) == "noise_") begin
+          noise_seed = test_name.substr(6, test_name.len() - 1).atoi();
+          noise_commands = (soak > 0) ? soak : 100;
+          run_reg_test(test_name);
+        end else begin
+          fail($sformatf("unknown test %s", test_name));
         end
-      endcase
+      end
     end
     finish_test();
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "link_train") begin
+      process::self().set_randstate(reg_randstate);
+      test_link_train();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "ping") begin
+      process::self().set_randstate(reg_randstate);
+      test_ping();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "reg_read") begin
+      process::self().set_randstate(reg_randstate);
+      test_reg_read();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "reg_write") begin
+      process::self().set_randstate(reg_randstate);
+      test_reg_write();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "hop_past_end") begin
+      process::self().set_randstate(reg_randstate);
+      test_hop_past_end();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "bad_crc") begin
+      process::self().set_randstate(reg_randstate);
+      test_bad_crc();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "abort") begin
+      process::self().set_randstate(reg_randstate);
+      test_abort();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "seq_retry") begin
+      process::self().set_randstate(reg_randstate);
+      test_seq_retry();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "seq_reset") begin
+      process::self().set_randstate(reg_randstate);
+      test_seq_reset();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "seq_wrap") begin
+      process::self().set_randstate(reg_randstate);
+      test_seq_wrap();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "merge") begin
+      process::self().set_randstate(reg_randstate);
+      test_merge();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "hold") begin
+      process::self().set_randstate(reg_randstate);
+      test_hold();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "xoff_tester") begin
+      process::self().set_randstate(reg_randstate);
+      test_xoff_tester();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "xoff_dn") begin
+      process::self().set_randstate(reg_randstate);
+      test_xoff_dn();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "reset_hub0") begin
+      process::self().set_randstate(reg_randstate);
+      test_reset_hub(0);
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "reset_hub1") begin
+      process::self().set_randstate(reg_randstate);
+      test_reset_hub(1);
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "reset_hub2") begin
+      process::self().set_randstate(reg_randstate);
+      test_reset_hub(2);
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "reset_busy_hub1") begin
+      process::self().set_randstate(reg_randstate);
+      test_reset_busy(1);
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "reset_busy_hub2") begin
+      process::self().set_randstate(reg_randstate);
+      test_reset_busy(2);
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "apb_collide") begin
+      process::self().set_randstate(reg_randstate);
+      test_apb_collide();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "apb_first_cycle") begin
+      process::self().set_randstate(reg_randstate);
+      test_apb_first_cycle();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected == "latency") begin
+      process::self().set_randstate(reg_randstate);
+      test_latency();
+      reg_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!reg_started) @(reg_started);
+    if (reg_selected.len() > 6 && reg_selected.substr(0, 5) == "noise_") begin
+      process::self().set_randstate(reg_randstate);
+      test_noise(noise_seed, noise_commands);
+      reg_finished = 1'b1;
+    end
   end
 
 endmodule

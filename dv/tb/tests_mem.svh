@@ -31,32 +31,34 @@
   string mem_req_what[NUM_HUBS];
   bit mem_req_ok[NUM_HUBS];
 
+  // the event is the whole vector, because an indexed wait became a trigger of its own at
+  // every call in the open simulator, and every trigger is polled in every evaluation
   task automatic mem_request(int unsigned h, int unsigned op, longint unsigned value = 0,
                              int unsigned phase = 0, bit flag = 1'b0, string what = "");
-    wait (!mem_req[h]);
+    while (mem_req[h]) @(mem_req);
     mem_req_op[h] = op;
     mem_req_value[h] = value;
     mem_req_phase[h] = phase;
     mem_req_flag[h] = flag;
     mem_req_what[h] = what;
     mem_req[h] = 1'b1;
-    wait (!mem_req[h]);
+    while (mem_req[h]) @(mem_req);
   endtask
 
   initial forever begin
-    wait (mem_req[0]);
+    while (!mem_req[0]) @(mem_req);
     mem_serve(0);
     mem_req[0] = 1'b0;
   end
 
   initial forever begin
-    wait (mem_req[1]);
+    while (!mem_req[1]) @(mem_req);
     mem_serve(1);
     mem_req[1] = 1'b0;
   end
 
   initial forever begin
-    wait (mem_req[2]);
+    while (!mem_req[2]) @(mem_req);
     mem_serve(2);
     mem_req[2] = 1'b0;
   end
@@ -69,17 +71,17 @@
 
   task automatic model_step(int unsigned op, int unsigned h, int unsigned value = 0,
                             string what = "");
-    wait (!step_req);
+    while (step_req) @(step_req);
     step_op = op;
     step_hub = h;
     step_value = value;
     step_what = what;
     step_req = 1'b1;
-    wait (!step_req);
+    while (step_req) @(step_req);
   endtask
 
   initial forever begin
-    wait (step_req);
+    while (!step_req) @(step_req);
     case (step_op)
       STEP_PREDICT: predict_run(step_hub, step_value[0]);
       STEP_STARTED: mem_run_started(step_hub);
@@ -1394,12 +1396,12 @@
     if (!found) return;
     mem_selected = name;
     mem_started = 1'b1;
-    wait (mem_finished);
+    while (!mem_finished) @(mem_finished);
     for (int h = 0; h < NUM_HUBS; h++) check_mem_errors(h);
   endtask
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_boot_three") begin
       test_mem_boot_three();
       mem_finished = 1'b1;
@@ -1407,7 +1409,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_boot_clean") begin
       test_mem_boot_clean();
       mem_finished = 1'b1;
@@ -1415,7 +1417,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_boot_seven") begin
       test_mem_boot_seven();
       mem_finished = 1'b1;
@@ -1423,7 +1425,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_boot_all8") begin
       test_mem_boot_all8();
       mem_finished = 1'b1;
@@ -1431,7 +1433,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_row_faults") begin
       test_mem_row_faults();
       mem_finished = 1'b1;
@@ -1439,7 +1441,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_two_rows") begin
       test_mem_two_rows();
       mem_finished = 1'b1;
@@ -1447,7 +1449,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_spare_fault") begin
       test_mem_spare_fault();
       mem_finished = 1'b1;
@@ -1455,7 +1457,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_checker") begin
       test_mem_checker();
       mem_finished = 1'b1;
@@ -1463,7 +1465,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_off_first") begin
       test_mem_off_first();
       mem_finished = 1'b1;
@@ -1471,7 +1473,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_off_chain") begin
       test_mem_off_chain();
       mem_finished = 1'b1;
@@ -1479,7 +1481,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_off_rerun") begin
       test_mem_off_rerun();
       mem_finished = 1'b1;
@@ -1487,7 +1489,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_watchdog_commit") begin
       test_mem_watchdog_commit();
       mem_finished = 1'b1;
@@ -1495,7 +1497,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_watchdog") begin
       test_mem_watchdog();
       mem_finished = 1'b1;
@@ -1503,7 +1505,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_reload") begin
       test_mem_reload();
       mem_finished = 1'b1;
@@ -1511,7 +1513,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_reload_invalid") begin
       test_mem_reload_invalid();
       mem_finished = 1'b1;
@@ -1519,7 +1521,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_reload_chain") begin
       test_mem_reload_chain();
       mem_finished = 1'b1;
@@ -1527,7 +1529,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_chain_broken") begin
       test_mem_chain_broken();
       mem_finished = 1'b1;
@@ -1535,7 +1537,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_start_bit") begin
       test_mem_start_bit();
       mem_finished = 1'b1;
@@ -1543,7 +1545,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_record_write") begin
       test_mem_record_write();
       mem_finished = 1'b1;
@@ -1551,7 +1553,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_reset_bist") begin
       test_mem_reset_bist();
       mem_finished = 1'b1;
@@ -1559,7 +1561,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_first_cycle") begin
       test_mem_first_cycle();
       mem_finished = 1'b1;
@@ -1567,7 +1569,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_repair_again") begin
       test_mem_repair_again();
       mem_finished = 1'b1;
@@ -1575,7 +1577,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_reload_after_off") begin
       test_mem_reload_after_off();
       mem_finished = 1'b1;
@@ -1583,7 +1585,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected.len() > 11 && mem_selected.substr(0, 10) == "mem_random_") begin
       test_mem_random(mem_selected.substr(11, mem_selected.len() - 1).atoi());
       mem_finished = 1'b1;

@@ -1133,7 +1133,7 @@ int unsigned lose_flips = 0;
 
 initial begin
   forever begin
-    wait (lose_request);
+    while (!lose_request) @(lose_request);
     lose_one_answer();
     lose_request = 1'b0;
   end
@@ -1625,8 +1625,9 @@ endtask
 
 // every test runs in a process of its own, because Verilator inlines each task into its caller
 // and a single selecting process became one C++ function too large to compile
-// the processes wait on a flag, because Verilator 5.052 writes a wait on a string compare as C++
-// that does not compile
+// the processes wait for a flag in an event control loop, because Verilator 5.052 writes a wait
+// on a string compare as C++ that does not compile, and wakes a process blocked in wait() at
+// every evaluation
 
 string shift_selected = "";
 bit shift_started = 1'b0;
@@ -1667,11 +1668,11 @@ task automatic run_shift_test(string name, output bit found);
   if (!found) return;
   shift_selected = name;
   shift_started = 1'b1;
-  wait (shift_finished);
+  while (!shift_finished) @(shift_finished);
 endtask
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_single_hub0") begin
     test_shift_single(0);
     shift_finished = 1'b1;
@@ -1679,7 +1680,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_single_hub1") begin
     test_shift_single(1);
     shift_finished = 1'b1;
@@ -1687,7 +1688,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_single_hub2") begin
     test_shift_single(2);
     shift_finished = 1'b1;
@@ -1695,7 +1696,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_read_all") begin
     test_shift_read_all();
     shift_finished = 1'b1;
@@ -1703,7 +1704,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_sustained") begin
     test_shift_sustained();
     shift_finished = 1'b1;
@@ -1711,7 +1712,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_alternate") begin
     test_shift_alternate();
     shift_finished = 1'b1;
@@ -1719,7 +1720,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_codes") begin
     test_shift_codes();
     shift_finished = 1'b1;
@@ -1727,7 +1728,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_retry") begin
     test_shift_retry();
     shift_finished = 1'b1;
@@ -1735,7 +1736,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_hop_past_end") begin
     test_shift_hop_past_end();
     shift_finished = 1'b1;
@@ -1743,7 +1744,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_dr2") begin
     test_shift_dr2();
     shift_finished = 1'b1;
@@ -1751,7 +1752,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_dr3") begin
     test_shift_dr3();
     shift_finished = 1'b1;
@@ -1759,7 +1760,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_dr4") begin
     test_shift_dr4();
     shift_finished = 1'b1;
@@ -1767,7 +1768,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_dr5") begin
     test_shift_dr5();
     shift_finished = 1'b1;
@@ -1775,7 +1776,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_dr5_wake") begin
     test_shift_dr5_wake();
     shift_finished = 1'b1;
@@ -1783,7 +1784,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_r1") begin
     test_shift_r1();
     shift_finished = 1'b1;
@@ -1791,7 +1792,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_r2") begin
     test_shift_r2();
     shift_finished = 1'b1;
@@ -1799,7 +1800,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_l1") begin
     test_shift_l1();
     shift_finished = 1'b1;
@@ -1807,7 +1808,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_reset_hub0") begin
     test_shift_reset(0);
     shift_finished = 1'b1;
@@ -1815,7 +1816,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_reset_hub1") begin
     test_shift_reset(1);
     shift_finished = 1'b1;
@@ -1823,7 +1824,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_reset_hub2") begin
     test_shift_reset(2);
     shift_finished = 1'b1;
@@ -1831,7 +1832,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected.len() > 12 && shift_selected.substr(0, 11) == "shift_noise_") begin
     test_shift_noise(shift_selected.substr(12, shift_selected.len() - 1).atoi());
     shift_finished = 1'b1;
@@ -1839,7 +1840,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_first_cycle") begin
     test_shift_first_cycle();
     shift_finished = 1'b1;
@@ -1847,7 +1848,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected.len() > 13 && shift_selected.substr(0, 12) == "shift_random_") begin
     test_shift_random(shift_selected.substr(13, shift_selected.len() - 1).atoi());
     shift_finished = 1'b1;
