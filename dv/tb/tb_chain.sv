@@ -2858,9 +2858,9 @@ module tb_chain;
 
   // The register and noise tests run in processes of their own, as the shift and memory tests
   // do, so that each becomes a C++ function of its own in the open simulator. Each takes over
-  // the random state of the selecting process and draws the numbers it drew there. The
-  // processes are declared last, because the second simulator seeds every process of the
-  // module in the order of declaration.
+  // the random state of the selecting process, so that it draws the same numbers as a test run
+  // in that process. The processes are declared last, because the simulators seed the
+  // processes of a module in the order of declaration.
   string reg_selected = "";
   string reg_randstate;
   bit reg_started = 1'b0;
