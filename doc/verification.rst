@@ -15,17 +15,91 @@ branch coverage and the cover points of this plan.
 
 Every chain test (``chain_*``) is marked ``except=verilator`` in the list,
 so ``make test`` runs the chain tests in the second simulator only and the
-unit and link port tests in both. The reason is run time. The open simulator
-runs the chain testbench 8 to 20 times slower than the second simulator (501 s
-against 42 s of wall time for ``chain_reg_read`` in one run), and the whole
-chain set takes about 1,700 s in the second simulator. ``make coverage`` runs
-23 of the shorter chain tests in the open simulator, from a random initial
-state, with assertions on, and fails on a failed test. They were chosen to
-reach every unit and interface of the top level (training, every command,
-framing errors, XOFF, a hub reset, APB in the first cycle after reset, the
-merge, the shift path, power-off and watchdog stops, reloads and the start
-bit). The other chain tests are marked ``except=coverage`` and run in the
-second simulator only, from unknown initial values.
+unit and link port tests in both. The reason is the time of the CI run. The
+chain set takes about 1,700 s in the second simulator and 1,654 s in the
+coverage build of the open one, and ``make coverage`` already runs all 79
+chain tests in the open simulator, from a random initial state, with
+assertions on, and fails on a failed test.
+
+Run time in the open simulator
+------------------------------
+
+The open simulator (Verilator 5.052 with ``--timing``) resumes every trigger
+scheduler of the model in every evaluation of the active region, and it wakes
+every process blocked in ``wait()`` at each of these evaluations. The chain
+testbench had 357 triggers, 308 of them copies of the two indexed waits of the
+memory request task (one pair for each inlined call), and about 60 processes
+that stayed in ``wait()`` for the whole run: the per-test processes of the
+shift and memory tests and the serving processes of the APB, model and memory
+handshakes. In a profile of ``chain_ping`` stopped after 6,000 tester cycles
+(``valgrind --tool=callgrind``), 57% of the instructions went to resuming
+triggers and processes and 16% to evaluating the triggers, and each waiting
+per-test process was resumed 114,667 times. The handshakes therefore loop on
+an event control (``while (!req) @(req)``), and the memory requests wait on
+the whole request vector, which leaves 45 triggers.
+
+Most of the compile time went to one C++ function of 7.2 MB, the test
+selection with every register test inlined. The register and noise tests now
+run in processes of their own, as the shift and memory tests already did. Each
+takes over the random state of the selecting process and draws the same
+numbers as before. The second simulator gave the same end time and packet
+counts before and after the change for ``chain_reg_read``,
+``chain_reg_write``, ``chain_seq_retry``, ``chain_reset_busy_hub1``,
+``chain_noise_1``, ``chain_mem_boot_three`` and ``chain_shift_single_hub0``.
+
+The figures below are from single runs on a machine shared with other builds.
+The three test runs were made one after the other under the same load, the
+two builds under different loads (load average 15 to 20 before and 8 to 13
+after, on eight cores). The instruction counts do not depend on the load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 17 17 36
+
+   * - figure
+     - before
+     - after
+     - measured with
+   * - build of ``tb_chain``, wall (CPU)
+     - 21 min 18 s (28 min 28 s)
+     - 14 min 44 s (23 min 57 s)
+     - ``JOBS=2 dv/sim/verilator.sh build dv/tb/tb_chain.f tb_chain DIR``
+   * - generated C++, largest function
+     - 61.6 MB, 7.2 MB
+     - 59.8 MB, 5.6 MB (``test_shift_random``)
+     - the same build
+   * - ``chain_reg_read`` (554 us simulated)
+     - 136.1 s
+     - 30.2 s
+     - ``dv/sim/verilator.sh run dv/tb/tb_chain.f tb_chain DIR 1 +test=reg_read``
+   * - ``chain_ping`` (98 us simulated)
+     - 25.9 s
+     - 5.2 s
+     - the same with ``+test=ping``
+   * - ``chain_mem_boot_three`` (275 us simulated)
+     - 50.4 s
+     - 17.1 s
+     - the same with ``+test=mem_boot_three``
+   * - instructions of ``chain_ping`` to 6,000 tester cycles
+     - 7.34 G
+     - 2.18 G
+     - ``valgrind --tool=callgrind`` on the run above with ``+watchdog=6000``
+   * - chain tests in ``make coverage``
+     - 23
+     - 79
+     - ``dv/tests/cases/regression.list``
+   * - ``make coverage``, wall
+     - not measured
+     - 20 min 19 s for 154 tests (21 min 41 s with 73 chain tests)
+     - ``make coverage JOBS=3``
+
+The 79 chain tests take 1,654 s together in the coverage build, from 1.5 s
+(``chain_mem_row_faults``) to 86 s (``chain_shift_noise_1``), where the 23 of
+the earlier coverage set take 139 s. In the profile after the change, most
+instructions go to the hubs, to the assertion controls that the open
+simulator checks at every assertion, and to the local queues of the SRAM
+models' clocked block (about 11%), which it builds and frees at every edge of
+every instance.
 
 Testbenches
 -----------
@@ -379,14 +453,12 @@ exclusion.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below are from one run of ``make coverage``. The coverage build
-of ``tb_chain`` failed in that run on a ``wait`` on a string comparison, whose
-C++ the open simulator writes with unescaped quotes, so the chain tests wrote
-no data and the target failed. The figures therefore cover the unit, checker
-and link port tests only (64 tests in that run, where the list now holds 72).
-The chain testbench has since been changed to wait on a flag.
+The figures below are from one run of ``make coverage JOBS=3`` with the 154
+tests of the list, all 79 chain tests among them, every one of which passed.
 ``sbr_apb.sv``, ``sbr_top.sv`` and ``sbr_pkg.sv`` hold no line or branch
-coverage point.
+coverage point. The two branches not taken are the saturating arm of the owed
+token sum in ``sbr_credit.sv`` and the ``else`` arm after
+``else if (i_stage_grant)`` in ``sbr_iae_cmd.sv``.
 
 .. list-table::
    :header-rows: 1
@@ -406,31 +478,31 @@ coverage point.
      - 54 of 55
    * - ``sbr_iae_cmd.sv``
      - 181 of 181
-     - 137 of 139
+     - 138 of 139
    * - ``sbr_iae_resp.sv``
-     - 72 of 72
-     - 49 of 49
+     - 70 of 70
+     - 47 of 47
    * - ``sbr_iae_shift.sv``
-     - 62 of 62
-     - 38 of 38
+     - 61 of 61
+     - 39 of 39
    * - ``sbr_link_port.sv``
-     - 19 of 19
-     - 9 of 10
+     - 10 of 10
+     - 4 of 4
    * - ``sbr_link_rx.sv``
-     - 191 of 193
-     - 115 of 119
+     - 138 of 138
+     - 62 of 62
    * - ``sbr_link_tx.sv``
-     - 101 of 101
-     - 25 of 25
+     - 96 of 96
+     - 23 of 23
    * - ``sbr_man_rx.sv``
      - 70 of 70
      - 28 of 28
    * - ``sbr_man_tx.sv``
-     - 16 of 16
-     - 7 of 7
-   * - ``sbr_ram_sp.sv``
+     - 13 of 13
      - 5 of 5
-     - 4 of 4
+   * - ``sbr_ram_sp.sv``
+     - 7 of 7
+     - 6 of 6
    * - ``sbr_regs.sv``
      - 128 of 128
      - 57 of 57
@@ -444,10 +516,10 @@ coverage point.
      - 28 of 28
      - 15 of 15
    * - ``sbr_rx_fifo.sv``
-     - 44 of 44
-     - 44 of 44
+     - 27 of 27
+     - 25 of 25
    * - ``sbr_seq.sv``
-     - 121 of 121
+     - 118 of 118
      - 68 of 68
    * - ``sbr_stage.sv``
      - 11 of 11
@@ -456,8 +528,8 @@ coverage point.
      - 7 of 7
      - 2 of 2
    * - total
-     - 1505 of 1507 (99.9%)
-     - 807 of 815 (99.0%)
+     - 1,414 of 1,414 (100.0%)
+     - 728 of 730 (99.7%)
 
 Six exclusions are listed. Five are the ``default`` arm of a state ``case``
 whose named states fill or bound the state register (``sbr_link_rx.sv``
@@ -468,8 +540,8 @@ name line numbers, so they must be checked again whenever their file changes.
 
 The unit and link port tests alone exceed the 90% target for lines and
 branches, so the chain tests add cover points of the whole hub rather than
-line or branch coverage. The points bound into ``sbr_top`` need the chain
-tests and were not measured in the run above. ``COVERAGE_SKIP`` in
+line or branch coverage. One cover point, ``c_abort_retag_push``, was not
+reached in the run above. ``COVERAGE_SKIP`` in
 ``dv/coverage.mk`` names the tests that the coverage run leaves out, each
 with its reason, and the report lists them. It is empty.
 

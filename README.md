@@ -79,7 +79,7 @@ SymbiYosys and the tools listed in `tools/README.rst`.
 | `make test` | the 154 tests of `dv/tests/cases/regression.list`: unit and link port tests under both simulators, the 79 chain tests under the second simulator (see `doc/verification.rst`) |
 | `make synth` | synthesis of the default build at the slow ASAP7 corner, 2,083 ps |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test |
-| `make coverage` | line and branch coverage of `rtl/` over the regression in the open simulator (23 of the chain tests), and the cover points of the test plan |
+| `make coverage` | line and branch coverage of `rtl/` over the regression in the open simulator (with all 79 chain tests), and the cover points of the test plan |
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
 | `make model` | the Murphi models of `dv/murphi` (outside CI, needs the Debian package rumur) |
 
@@ -128,7 +128,7 @@ Flip-flops by unit in the default build (`make synth`):
 | --- | --- |
 | the formal proof of the credit counter is bounded to 16 steps, and the Murphi credit model uses a two-flit buffer | full proofs did not finish; see `doc/formal.rst` and `doc/protocol_models.rst` |
 | the worst path before placement is a data path; the reset paths are left untimed until placement buffers the reset net, and place and route is not yet part of the flow | `syn/sbr_top_synth.sdc` gives the reason; `make pnr` is not built |
-| the chain tests run in the second simulator only under `make test`, and 56 of the 79 only there, from unknown values rather than a random two-state start | the open simulator runs the chain testbench 8 to 20 times slower; `make coverage` runs the other 23 in it from a random start (see `doc/verification.rst`) |
+| the chain tests run in the second simulator only under `make test`, from unknown values rather than a random two-state start | the time of the CI run; `make coverage` runs all 79 in the open simulator from a random start (see `doc/verification.rst`) |
 | `chain_shift_random_2` fails in the second simulator and is listed in `dv/tests/known_failures.list` | the tester model loses its receive lock once after a broken answer and aborts the command it is sending, and the random test waits for that command's answer instead of sending it again; a testbench weakness, no hub defect was found behind it |
 | hub 0 boots in 10,330 cycles in `chain_mem_boot_three`, above the 10,064 that the hub 1 bound would give when scaled to its two small instances | the specification sets a bound for hub 1 only, so the figure is printed and not checked |
 | the staging RAM's platform model ORs the data of overlapping writes and drives X on its read data when not read | gate-level simulation with that model needs care; the RTL simulation model reads X in the same cases, so a read of stale data shows in simulation |
