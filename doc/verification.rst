@@ -47,6 +47,18 @@ counts before and after the change for ``chain_reg_read``,
 ``chain_reg_write``, ``chain_seq_retry``, ``chain_reset_busy_hub1``,
 ``chain_noise_1``, ``chain_mem_boot_three`` and ``chain_shift_single_hub0``.
 
+Where several processes ask one serving process in the same time step, the
+order in which they are served can differ from before. In the second
+simulator a requester blocked in ``wait()`` could miss the end of its own
+transfer when another requester took the serving process in the same time
+step, and then returned one transfer later. The three ``chain_mem_random_*``
+tests, whose three hubs share the serving processes, therefore take other
+paths in both simulators. ``chain_mem_random_1`` and ``chain_mem_random_2``
+pass in both, and ``chain_mem_random_3`` passes in the open simulator and
+now fails in the second one, where hub 0 accepts a write of ``RECORD`` in
+round 2 that the model expects to be refused during the run. The cause has
+not been analysed.
+
 The figures below are from single runs on a machine shared with other builds.
 The three test runs were made one after the other under the same load, the
 two builds under different loads (load average 15 to 20 before and 8 to 13
