@@ -42,10 +42,12 @@ Most of the compile time went to one C++ function of 7.2 MB, the test
 selection with every register test inlined. The register and noise tests now
 run in processes of their own, as the shift and memory tests already did. Each
 takes over the random state of the selecting process and draws the same
-numbers as before. The second simulator gave the same end time and packet
-counts before and after the change for ``chain_reg_read``,
-``chain_reg_write``, ``chain_seq_retry``, ``chain_reset_busy_hub1``,
-``chain_noise_1``, ``chain_mem_boot_three`` and ``chain_shift_single_hub0``.
+numbers as before. The second simulator gave the same output, end time and
+packet counts before and after the change for ``chain_reg_read``,
+``chain_reg_write``, ``chain_seq_retry``, ``chain_merge``,
+``chain_apb_collide``, ``chain_reset_busy_hub1``, ``chain_reset_busy_hub2``,
+``chain_noise_1``, ``chain_mem_boot_three``, ``chain_mem_off_rerun``,
+``chain_shift_single_hub0`` and ``chain_shift_noise_1``.
 
 Where several processes ask one serving process in the same time step, the
 order in which they are served can differ from before. In the second
