@@ -31,32 +31,34 @@
   string mem_req_what[NUM_HUBS];
   bit mem_req_ok[NUM_HUBS];
 
+  // the event is the whole vector, because an indexed wait became a trigger of its own at
+  // every call in the open simulator, and every trigger is polled in every evaluation
   task automatic mem_request(int unsigned h, int unsigned op, longint unsigned value = 0,
                              int unsigned phase = 0, bit flag = 1'b0, string what = "");
-    wait (!mem_req[h]);
+    while (mem_req[h]) @(mem_req);
     mem_req_op[h] = op;
     mem_req_value[h] = value;
     mem_req_phase[h] = phase;
     mem_req_flag[h] = flag;
     mem_req_what[h] = what;
     mem_req[h] = 1'b1;
-    wait (!mem_req[h]);
+    while (mem_req[h]) @(mem_req);
   endtask
 
   initial forever begin
-    wait (mem_req[0]);
+    while (!mem_req[0]) @(mem_req);
     mem_serve(0);
     mem_req[0] = 1'b0;
   end
 
   initial forever begin
-    wait (mem_req[1]);
+    while (!mem_req[1]) @(mem_req);
     mem_serve(1);
     mem_req[1] = 1'b0;
   end
 
   initial forever begin
-    wait (mem_req[2]);
+    while (!mem_req[2]) @(mem_req);
     mem_serve(2);
     mem_req[2] = 1'b0;
   end
@@ -69,17 +71,17 @@
 
   task automatic model_step(int unsigned op, int unsigned h, int unsigned value = 0,
                             string what = "");
-    wait (!step_req);
+    while (step_req) @(step_req);
     step_op = op;
     step_hub = h;
     step_value = value;
     step_what = what;
     step_req = 1'b1;
-    wait (!step_req);
+    while (step_req) @(step_req);
   endtask
 
   initial forever begin
-    wait (step_req);
+    while (!step_req) @(step_req);
     case (step_op)
       STEP_PREDICT: predict_run(step_hub, step_value[0]);
       STEP_STARTED: mem_run_started(step_hub);
@@ -1527,12 +1529,12 @@
     if (!found) return;
     mem_selected = name;
     mem_started = 1'b1;
-    wait (mem_finished);
+    while (!mem_finished) @(mem_finished);
     for (int h = 0; h < NUM_HUBS; h++) check_mem_errors(h);
   endtask
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_boot_three") begin
       test_mem_boot_three();
       mem_finished = 1'b1;
@@ -1540,7 +1542,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_boot_shift") begin
       test_mem_boot_shift();
       mem_finished = 1'b1;
@@ -1548,7 +1550,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_boot_clean") begin
       test_mem_boot_clean();
       mem_finished = 1'b1;
@@ -1556,7 +1558,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_boot_seven") begin
       test_mem_boot_seven();
       mem_finished = 1'b1;
@@ -1564,7 +1566,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_boot_all8") begin
       test_mem_boot_all8();
       mem_finished = 1'b1;
@@ -1572,7 +1574,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_row_faults") begin
       test_mem_row_faults();
       mem_finished = 1'b1;
@@ -1580,7 +1582,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_two_rows") begin
       test_mem_two_rows();
       mem_finished = 1'b1;
@@ -1588,7 +1590,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_spare_fault") begin
       test_mem_spare_fault();
       mem_finished = 1'b1;
@@ -1596,7 +1598,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_checker") begin
       test_mem_checker();
       mem_finished = 1'b1;
@@ -1604,7 +1606,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_off_first") begin
       test_mem_off_first();
       mem_finished = 1'b1;
@@ -1612,7 +1614,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_off_chain") begin
       test_mem_off_chain();
       mem_finished = 1'b1;
@@ -1620,7 +1622,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_off_rerun") begin
       test_mem_off_rerun();
       mem_finished = 1'b1;
@@ -1628,7 +1630,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_watchdog_commit") begin
       test_mem_watchdog_commit();
       mem_finished = 1'b1;
@@ -1636,7 +1638,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_watchdog") begin
       test_mem_watchdog();
       mem_finished = 1'b1;
@@ -1644,7 +1646,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_reload") begin
       test_mem_reload();
       mem_finished = 1'b1;
@@ -1652,7 +1654,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_reload_invalid") begin
       test_mem_reload_invalid();
       mem_finished = 1'b1;
@@ -1660,7 +1662,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_reload_chain") begin
       test_mem_reload_chain();
       mem_finished = 1'b1;
@@ -1668,7 +1670,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_chain_broken") begin
       test_mem_chain_broken();
       mem_finished = 1'b1;
@@ -1676,7 +1678,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_start_bit") begin
       test_mem_start_bit();
       mem_finished = 1'b1;
@@ -1684,7 +1686,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_record_write") begin
       test_mem_record_write();
       mem_finished = 1'b1;
@@ -1692,7 +1694,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_reset_bist") begin
       test_mem_reset_bist();
       mem_finished = 1'b1;
@@ -1700,7 +1702,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_first_cycle") begin
       test_mem_first_cycle();
       mem_finished = 1'b1;
@@ -1708,7 +1710,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_repair_again") begin
       test_mem_repair_again();
       mem_finished = 1'b1;
@@ -1716,7 +1718,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_reload_after_off") begin
       test_mem_reload_after_off();
       mem_finished = 1'b1;
@@ -1724,7 +1726,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected == "mem_reload_expiry") begin
       test_mem_reload_expiry();
       mem_finished = 1'b1;
@@ -1732,7 +1734,7 @@
   end
 
   initial begin
-    wait (mem_started);
+    while (!mem_started) @(mem_started);
     if (mem_selected.len() > 11 && mem_selected.substr(0, 10) == "mem_random_") begin
       test_mem_random(mem_selected.substr(11, mem_selected.len() - 1).atoi());
       mem_finished = 1'b1;

@@ -1134,7 +1134,7 @@ int unsigned lose_flips = 0;
 
 initial begin
   forever begin
-    wait (lose_request);
+    while (!lose_request) @(lose_request);
     lose_one_answer();
     lose_request = 1'b0;
   end
@@ -1645,8 +1645,9 @@ endtask
 
 // every test runs in a process of its own, because Verilator inlines each task into its caller
 // and a single selecting process became one C++ function too large to compile
-// the processes wait on a flag, because Verilator 5.052 writes a wait on a string compare as C++
-// that does not compile
+// the processes wait for a flag in an event control loop, because Verilator 5.052 writes a wait
+// on a string compare as C++ that does not compile, and wakes a process blocked in wait() at
+// every evaluation
 
 string shift_selected = "";
 bit shift_started = 1'b0;
@@ -1687,11 +1688,11 @@ task automatic run_shift_test(string name, output bit found);
   if (!found) return;
   shift_selected = name;
   shift_started = 1'b1;
-  wait (shift_finished);
+  while (!shift_finished) @(shift_finished);
 endtask
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_single_hub0") begin
     test_shift_single(0);
     shift_finished = 1'b1;
@@ -1699,7 +1700,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_single_hub1") begin
     test_shift_single(1);
     shift_finished = 1'b1;
@@ -1707,7 +1708,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_single_hub2") begin
     test_shift_single(2);
     shift_finished = 1'b1;
@@ -1715,7 +1716,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_read_all") begin
     test_shift_read_all();
     shift_finished = 1'b1;
@@ -1723,7 +1724,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_sustained") begin
     test_shift_sustained();
     shift_finished = 1'b1;
@@ -1731,7 +1732,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_alternate") begin
     test_shift_alternate();
     shift_finished = 1'b1;
@@ -1739,7 +1740,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_codes") begin
     test_shift_codes();
     shift_finished = 1'b1;
@@ -1747,7 +1748,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_retry") begin
     test_shift_retry();
     shift_finished = 1'b1;
@@ -1755,7 +1756,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_hop_past_end") begin
     test_shift_hop_past_end();
     shift_finished = 1'b1;
@@ -1763,7 +1764,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_dr2") begin
     test_shift_dr2();
     shift_finished = 1'b1;
@@ -1771,7 +1772,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_dr3") begin
     test_shift_dr3();
     shift_finished = 1'b1;
@@ -1779,7 +1780,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_dr4") begin
     test_shift_dr4();
     shift_finished = 1'b1;
@@ -1787,7 +1788,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_dr5") begin
     test_shift_dr5();
     shift_finished = 1'b1;
@@ -1795,7 +1796,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_dr5_wake") begin
     test_shift_dr5_wake();
     shift_finished = 1'b1;
@@ -1803,7 +1804,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_r1") begin
     test_shift_r1();
     shift_finished = 1'b1;
@@ -1811,7 +1812,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_r2") begin
     test_shift_r2();
     shift_finished = 1'b1;
@@ -1819,7 +1820,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_l1") begin
     test_shift_l1();
     shift_finished = 1'b1;
@@ -1827,7 +1828,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_reset_hub0") begin
     test_shift_reset(0);
     shift_finished = 1'b1;
@@ -1835,7 +1836,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_reset_hub1") begin
     test_shift_reset(1);
     shift_finished = 1'b1;
@@ -1843,7 +1844,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_reset_hub2") begin
     test_shift_reset(2);
     shift_finished = 1'b1;
@@ -1851,7 +1852,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected.len() > 12 && shift_selected.substr(0, 11) == "shift_noise_") begin
     test_shift_noise(shift_selected.substr(12, shift_selected.len() - 1).atoi());
     shift_finished = 1'b1;
@@ -1859,7 +1860,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected == "shift_first_cycle") begin
     test_shift_first_cycle();
     shift_finished = 1'b1;
@@ -1867,7 +1868,7 @@ initial begin
 end
 
 initial begin
-  wait (shift_started);
+  while (!shift_started) @(shift_started);
   if (shift_selected.len() > 13 && shift_selected.substr(0, 12) == "shift_random_") begin
     test_shift_random(shift_selected.substr(13, shift_selected.len() - 1).atoi());
     shift_finished = 1'b1;
