@@ -1,6 +1,7 @@
 // memory side tests of the chain testbench
 
   localparam longint unsigned HUB1_BOOT_LIMIT = 174_032;
+  localparam longint unsigned RUN_PACKET_MARGIN = 12_000;
 
   // The memory tasks run in serving processes, one per hub, and the model steps in one more,
   // so that the open simulator compiles each body once instead of into every caller.
@@ -1213,30 +1214,32 @@
   endfunction
 
   // register writes by apb or by packet; the model decides whether each is refused
-  task automatic random_write(int unsigned h, int unsigned addr, logic [31:0] data, string what);
-    if ($urandom_range(1)) apb_check_write(h, addr, data, what);
+  task automatic random_write(int unsigned h, int unsigned addr, logic [31:0] data, string what,
+                              bit by_packet = 1'b1);
+    if ($urandom_range(1) || !by_packet) apb_check_write(h, addr, data, what);
     else expect_write(h, addr, data, {what, " "});
   endtask
 
-  task automatic random_read(int unsigned h, int unsigned addr, string what);
-    if ($urandom_range(1)) apb_check_read(h, addr, what);
+  task automatic random_read(int unsigned h, int unsigned addr, string what,
+                             bit by_packet = 1'b1);
+    if ($urandom_range(1) || !by_packet) apb_check_read(h, addr, what);
     else expect_read(h, addr, {what, " "});
   endtask
 
   task automatic random_accesses(int unsigned h, int unsigned count, string what,
-                                 bit running = 1'b0);
+                                 bit running = 1'b0, bit by_packet = 1'b1);
     for (int k = 0; k < count; k++) begin
       int unsigned m = $urandom_range(mem_count(h) - 1);
       case ($urandom_range(11))
-        0, 1, 2: random_write(h, REG_RECORD0 + m, random_record(h, m), {"RECORD ", what});
-        3: random_write(h, REG_MARCH_LEN, $urandom_range(6), {"MARCH_LEN ", what});
-        4: random_write(h, REG_MARCH_ELEM0 + $urandom_range(7), $urandom, {"MARCH_ELEM ", what});
-        5: random_write(h, REG_IRQ_ENABLE, $urandom_range(31), {"IRQ_ENABLE ", what});
-        6: random_read(h, REG_LIVE0 + m, {"LIVE ", what});
-        7: random_read(h, REG_RECORD0 + m, {"RECORD ", what});
-        8: random_read(h, REG_SEQ_STATUS, {"SEQ_STATUS ", what});
-        9: random_read(h, REG_IRQ_STATUS, {"IRQ_STATUS ", what});
-        10: random_read(h, REG_BOOT_CTRL, {"BOOT_CTRL ", what});
+        0, 1, 2: random_write(h, REG_RECORD0 + m, random_record(h, m), {"RECORD ", what}, by_packet);
+        3: random_write(h, REG_MARCH_LEN, $urandom_range(6), {"MARCH_LEN ", what}, by_packet);
+        4: random_write(h, REG_MARCH_ELEM0 + $urandom_range(7), $urandom, {"MARCH_ELEM ", what}, by_packet);
+        5: random_write(h, REG_IRQ_ENABLE, $urandom_range(31), {"IRQ_ENABLE ", what}, by_packet);
+        6: random_read(h, REG_LIVE0 + m, {"LIVE ", what}, by_packet);
+        7: random_read(h, REG_RECORD0 + m, {"RECORD ", what}, by_packet);
+        8: random_read(h, REG_SEQ_STATUS, {"SEQ_STATUS ", what}, by_packet);
+        9: random_read(h, REG_IRQ_STATUS, {"IRQ_STATUS ", what}, by_packet);
+        10: random_read(h, REG_BOOT_CTRL, {"BOOT_CTRL ", what}, by_packet);
         default: if (!running) check_irq(h);
       endcase
     end
@@ -1368,11 +1371,15 @@
     if (ending != END_STOP) power_cycles(h, 16);
     if (ending == END_EXPIRE && (64'd1 << exponent) < floor_cycles)
       floor_cycles = 64'd1 << exponent;
+    // A packet can wait behind the other hubs' packets at the tester for several round trips,
+    // so it is sent only while the run has far longer to go, and APB is used after that.
     while (ending != END_STOP && floor_cycles > 4000 &&
            power_cycle(h) - start + 3000 < floor_cycles && $urandom_range(3) != 0) begin
-      random_accesses(h, 1, {what, " during the run"}, 1'b1);
+      bit by_packet = power_cycle(h) - start + RUN_PACKET_MARGIN < floor_cycles;
+      random_accesses(h, 1, {what, " during the run"}, 1'b1, by_packet);
       if ($urandom_range(3) == 0)
-        random_write(h, REG_BOOT_CTRL, boot | 32'h2, {"BOOT_CTRL ", what, " during the run"});
+        random_write(h, REG_BOOT_CTRL, boot | 32'h2, {"BOOT_CTRL ", what, " during the run"},
+                     by_packet);
     end
 
     if (ending == END_STOP) begin
