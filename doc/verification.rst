@@ -87,11 +87,13 @@ simulator a requester blocked in ``wait()`` could miss the end of its own
 transfer when another requester took the serving process in the same time
 step, and then returned one transfer later. The three ``chain_mem_random_*``
 tests, whose three hubs share the serving processes, therefore take other
-paths in both simulators. ``chain_mem_random_1`` and ``chain_mem_random_2``
-pass in both, and ``chain_mem_random_3`` passes in the open simulator and
-now fails in the second one, where hub 0 accepts a write of ``RECORD`` in
-round 2 that the model expects to be refused during the run. The cause has
-not been analysed.
+paths in both simulators. On its new path ``chain_mem_random_3`` sent a
+write of ``RECORD`` meant to meet a run of hub 0 by packet, and the packet
+waited at the tester behind the other hubs' packets until after memory-ready,
+so the hub accepted a write that the model expected to be refused. A packet
+access that must meet a run is therefore sent only while the run has at least
+12,000 cycles to go, and APB is used after that. On hub 0 and hub 2 the run is
+shorter than that, so their refused accesses during a run go by APB alone.
 
 The figures below are from single runs on a machine shared with other builds.
 The three test runs were made one after the other under the same load, the

@@ -132,6 +132,5 @@ Flip-flops by unit in the default build (`make synth`):
 | the worst path before placement is a data path; the reset paths are left untimed until placement buffers the reset net, and place and route is not yet part of the flow | `syn/sbr_top_synth.sdc` gives the reason; `make pnr` is not built |
 | the chain tests run in the second simulator only under `make test`, from unknown values rather than a random two-state start | the time of the CI run; `make coverage` runs all 79 in the open simulator from a random start (see `doc/verification.rst`) |
 | the random start of the hubs in the second simulator uses a mode that its release marks as a trial | the bring-up and the hub reset tests also run from unknown values (see `doc/verification.rst` and `tools/README.rst`) |
-| `chain_mem_random_3` fails in the second simulator since the serving handshakes of the chain testbench wait on event controls | the three hubs' requests are served in another order, and hub 0 then accepts a write of `RECORD` that the model expects to be refused during the run; the test passes in the open simulator, and the cause has not been analysed |
 | hub 0 boots in 10,330 cycles in `chain_mem_boot_three`, above the 10,064 that the hub 1 bound would give when scaled to its two small instances | the specification sets a bound for hub 1 only, so the figure is printed and not checked |
 | the staging RAM's platform model ORs the data of overlapping writes and drives X on its read data when not read | gate-level simulation with that model needs care; the RTL simulation model reads X in the same cases, so a read of stale data shows in simulation |
