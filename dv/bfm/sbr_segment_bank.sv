@@ -40,6 +40,19 @@ module sbr_segment_bank #(
     capture_value[s] = value & length_mask(s);
   endfunction
 
+  // back to the power-up contents, for pins driven before the hub's reset took hold
+  function automatic void clear();
+    /*verilator unroll_disable*/
+    for (int s = 0; s < NUM_SEGS; s++) begin
+      shift_reg[s] = '0;
+      update_reg[s] = '0;
+      updates[s] = 0;
+      captures[s] = 0;
+      shifts[s] = 0;
+      conflicts[s] = 0;
+    end
+  endfunction
+
   for (genvar s = 0; s < NUM_SEGS; s++) begin : g_tdo
     assign o_tdo[s] = shift_reg[s][0];
   end

@@ -1208,33 +1208,9 @@ module tb_chain;
   // the segment models act on the pins at the first clock edge of reset, which the hub drives low
   // only after that edge, so they start from zero once every hub holds its pins low
   function automatic void segments_power_up();
-    /*verilator unroll_disable*/
-    for (int s = 0; s < HUB0_SEGS; s++) begin
-      segments0.shift_reg[s] = '0;
-      segments0.update_reg[s] = '0;
-      segments0.updates[s] = 0;
-      segments0.captures[s] = 0;
-      segments0.shifts[s] = 0;
-      segments0.conflicts[s] = 0;
-    end
-    /*verilator unroll_disable*/
-    for (int s = 0; s < HUB1_SEGS; s++) begin
-      segments1.shift_reg[s] = '0;
-      segments1.update_reg[s] = '0;
-      segments1.updates[s] = 0;
-      segments1.captures[s] = 0;
-      segments1.shifts[s] = 0;
-      segments1.conflicts[s] = 0;
-    end
-    /*verilator unroll_disable*/
-    for (int s = 0; s < HUB2_SEGS; s++) begin
-      segments2.shift_reg[s] = '0;
-      segments2.update_reg[s] = '0;
-      segments2.updates[s] = 0;
-      segments2.captures[s] = 0;
-      segments2.shifts[s] = 0;
-      segments2.conflicts[s] = 0;
-    end
+    segments0.clear();
+    segments1.clear();
+    segments2.clear();
   endfunction
 
   task automatic bring_up();
