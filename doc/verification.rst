@@ -592,11 +592,13 @@ test checks that these outputs are 0 or 1: both send wires, ``o_tb_sel``,
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below are from one run of each target with two jobs
-(``JOBS=2``). The synthesized netlist of the layout run was the same file as
-that of ``make synth`` (8,698 cells, 1,462 flip-flops), and the routed
-netlist (12,408 cells) came from it. The gate-level list was also run once
-on the routed netlist, for information.
+The figures below are from one run of ``make pnr`` on the release RTL, in
+which the layout, the equivalence check and the gate-level list ran in turn,
+and one run of ``make synth-eq`` with two jobs. The synthesized netlist of the
+layout run is the same file as that of ``make synth`` (8,905 cells, 1,462
+flip-flops), and the routed netlist (13,084 cells without fill) came from it.
+An earlier run of the gate-level list on a routed netlist, for information
+only, also passed.
 
 .. list-table::
    :header-rows: 1
@@ -607,19 +609,16 @@ on the routed netlist, for information.
      - result
    * - ``make synth-eq``
      - synthesized
-     - equivalent, 130 output bits and 86 macro input pins compared, 8 s
+     - equivalent, 130 output bits and 86 macro input pins compared, 15 s
    * - ``make pnr-eq``
      - routed
-     - equivalent, 130 output bits and 86 macro input pins compared, 10 s
+     - equivalent, 130 output bits and 86 macro input pins compared, 9 s
    * - ``gate_chain_mem_boot_shift``
      - synthesized
      - pass, 15 s
    * - ``gate_reset_x_1``, ``gate_reset_x_16``
      - synthesized
      - pass, 1 s each
-   * - all three gate-level tests
-     - routed
-     - pass
 
 Coverage
 --------

@@ -7,6 +7,10 @@ downstream with credit flow control in 32-bit flits, an APB3 slave for boot
 firmware, a shared test bus to the domain's SRAM instances, a serial repair
 chain and a scan interface to up to 64 segments.
 
+This is release 1.0. It has every feature of the requirements, and the default
+build is laid out in ASAP7 at 480 MHz with the routed netlist proved equal to
+the RTL.
+
 ```
               +------------------------------ sbr_top ------------------------------+
  i_up_rx ---->| up port rx --> buffer --> router ---------------------> dn port tx  |----> o_dn_tx
@@ -61,7 +65,7 @@ The interface, the packet format and the register map are specified in
 | `rtl/` | RTL, one module per file, and the file list `sbr_top.f` |
 | `dv/` | testbenches, bus-functional models, reference model, protocol models, mutant table |
 | `doc/` | specification, design review, protocol model notes |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, layout settings (`config.mk`) and the layout report check |
 | `sw/` | register header |
 | `tools/` | everything that drives the synthesis, simulation and equivalence tools; see `tools/README.rst` |
 
@@ -76,11 +80,12 @@ SymbiYosys and the tools listed in `tools/README.rst`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the three shipped builds |
 | `make elab` | structural check of the default build: no latch, loop, undriven or multiply driven net |
-| `make test` | the 154 tests of `dv/tests/cases/regression.list`: unit and link port tests under both simulators, the 79 chain tests under the second simulator (see `doc/verification.rst`) |
+| `make test` | the 181 entries of `dv/tests/cases/regression.list` in 263 runs: unit, link port and checker tests under both simulators, the 81 chain tests under the second simulator from a random start of the hubs, and 18 of them again from unknown values (see `doc/verification.rst`) |
 | `make synth` | synthesis of the default build at the slow ASAP7 corner, 2,083 ps |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test |
-| `make coverage` | line and branch coverage of `rtl/` over the regression in the open simulator (with all 79 chain tests), and the cover points of the test plan |
+| `make coverage` | line and branch coverage of `rtl/` over the regression in the open simulator (every chain test, from a random start), and the cover points of the test plan |
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
+| `make pnr` | layout of the default build in ASAP7 at both corners, the layout report check, equivalence of the routed netlist with the RTL, and the gate-level tests of `dv/tests/cases/gate.list` (outside CI) |
 | `make model` | the Murphi models of `dv/murphi` (outside CI, needs the Debian package rumur) |
 
 ## Measured results
@@ -89,10 +94,10 @@ Figures of this release, each from the make target named.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cells, default build | under 12,000 | 8,698 | `make synth` |
+| cells, default build | under 12,000 | 8,905 | `make synth` |
 | flip-flops, default build | under 1,600 | 1,462 | `make synth` |
-| worst setup slack of the data paths at 2,083 ps, slow corner, before placement | 0 or more | +252.2 ps (`u_iae_cmd.command_r` to `u_regs.record_state_r`), +190.4 ps with the layout estimate of clock tree and port buffers, no negative endpoint | `make synth` |
-| staging RAM macros | two 256 x 32 | 2, 688 of 1,805 um2 | `make synth` |
+| worst setup slack of the data paths at 2,083 ps, slow corner, before placement | 0 or more | +258.8 ps (`u_iae_shift.last_r` to `u_iae_cmd.word_r`), +139.6 ps with the layout estimate of clock tree and port buffers, no negative endpoint | `make synth` |
+| staging RAM macros | two 256 x 32 | 2, 688 of 1,811 um2 | `make synth` |
 | link busy after the first flit lands, sustained 4,096-bit shifts to hub 2, each hop offset by +2% | 95% or more on every link | 100.00%, 98.00%, 96.05% (tester to hub 0, hub 0 to hub 1, hub 1 to hub 2) | `make test` (`chain_shift_sustained_p2`) |
 | the same, each hop offset by -2% | 95% or more on every link | 96.52%, 98.18%, 100.00% | `make test` (`chain_shift_sustained_m2`) |
 | wire bits flipped at 1 in 10,000 on every wire during sustained shifts | no corrupted command executes, no shift applies twice, credits restored within 16 packets | held on three seeds, update counts equal to the model | `make test` (`chain_shift_noise_1` to `_3`) |
@@ -100,14 +105,32 @@ Figures of this release, each from the make target named.
 | segment pins quiet after a power-off request or a watchdog expiry in mid-commit | within 64 cycles | 5 cycles after power-off, 3 after the expiry | `make test` (`chain_shift_dr5`, `chain_mem_watchdog_commit`) |
 | REG_READ latency from the first START bit to the last END bit | none set | 1,578 cycles through one hop, 2,232 through two, 3,002 through three | `make test` (`chain_latency`) |
 | line and branch coverage of `rtl/`, six exclusions with reasons | 90% or more | 1,414 of 1,414 lines (100.0%), 728 of 730 branches (99.7%) | `make coverage` |
-| formal proofs | pass | 8 jobs pass, all full proofs (the credit counter by k-induction in 27 s) | `make formal` |
+| formal proofs | pass | 11 jobs pass, all full proofs, among them the credit counter by k-induction and the CRC rule on the receive path, the send path and the command engine | `make formal` |
 | mutants killed | all, at most two waived | 51 rows: 50 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
 
-`make test` makes 247 runs: the 75 unit and link port tests under both
-simulators, the 79 chain tests under the second one with the hubs started from
-random values, and the bring-up and the 17 hub reset tests there again from
-unknown values. A full `.ci/run` took 24 minutes on eight cores before the 18
-runs from unknown values were added.
+`make test` makes 263 runs: the 82 unit, link port and checker tests under
+both simulators, the 81 chain tests under the second one with the hubs started
+from random values, and the bring-up and 17 hub reset tests there again from
+unknown values. CI_TIME_PLACEHOLDER
+
+Layout of the default build at 2,083 ps (`make pnr`, with the WC and BC
+corners of the stock ASAP7 platform):
+
+| figure | target | measured |
+| --- | --- | --- |
+| core area | none set | 4,036.2 um2 |
+| utilization | none set | 52.5% |
+| cells after layout, taps included, fill excluded | none set | 13,084 and 2 macros |
+| worst setup slack, WC and BC | 0 or more | +538.00 ps and +1,016.38 ps |
+| worst hold slack, WC and BC | 0 or more | +87.47 ps and +17.13 ps |
+| router DRC violations | none | 0 |
+| unrouted nets | none | 0 of 12,538 |
+| ports without a minimum or maximum delay | none | 0 |
+| routed netlist against the RTL, both RAM macros compared at their pins | proved equal | equivalent |
+| gate-level tests of the synthesized netlist | pass | 3 of 3 (`gate_chain_mem_boot_shift` with the netlist as hub 1, `gate_reset_x_1`, `gate_reset_x_16`) |
+
+The reset is timed after placement, and the layout run reads
+`syn/sbr_top.sdc` alone. The tool versions are listed in `tools/README.rst`.
 
 Flip-flops by unit in the default build (`make synth`):
 
@@ -129,8 +152,15 @@ Flip-flops by unit in the default build (`make synth`):
 | issue | reason |
 | --- | --- |
 | the Murphi credit model uses a two-flit buffer, and the formal credit proof assumes that a marker id is not reused while its marker or RACK is in flight and lets its wires lose symbols but never forge one | the search at depth 4 did not finish (`doc/protocol_models.rst`); the assumption and the wire model are given in `doc/formal.rst` |
-| the worst path before placement is a data path; the reset paths are left untimed until placement buffers the reset net, and place and route is not yet part of the flow | `syn/sbr_top_synth.sdc` gives the reason; `make pnr` is not built |
-| the chain tests run in the second simulator only under `make test`, from unknown values rather than a random two-state start | the time of the CI run; `make coverage` runs all 79 in the open simulator from a random start (see `doc/verification.rst`) |
-| the random start of the hubs in the second simulator uses a mode that its release marks as a trial | the bring-up and the hub reset tests also run from unknown values (see `doc/verification.rst` and `tools/README.rst`) |
+| `make synth` leaves every path from `i_rst_n` untimed, including the gating of valid, ready and the RAM enables by the reset | the reset net is unbuffered before placement (`syn/sbr_top_synth.sdc`); `make pnr` times these paths with the reset input delay, and they meet at both corners |
+| under `make test` the chain tests run in the second simulator only | the time of the CI run; `make coverage` runs every chain test in the open simulator from a random start (see `doc/verification.rst`) |
+| the random start of the hubs in the second simulator uses a mode that its release marks as a trial, and the mutant runs start from unknown values | the bring-up and the hub reset tests also run from unknown values (see `doc/verification.rst` and `tools/README.rst`) |
+| the random memory test sends the accesses that must meet a run of hub 0 or hub 2 by APB only | a packet can wait at the tester behind the other hubs' packets past the end of such a short run (see `doc/verification.rst`) |
+| `chain_mem_reload_expiry` cannot place a watchdog expiry between the reload's chain check and its copy | the watchdog expires at powers of two, and on hub 2 that window is four cycles long |
+| the random command test shows that a command resent after the tester gave up on it executes at most once through the final register, sequence and segment checks, not at each retry | the model checks every answer, and the state at the end of the test |
+| the response builder reads a chunk word from the staging RAM in every cycle that its flit waits for the link | a power cost, not an error: the word read is the same each time; holding it in a register would add 32 flip-flops |
+| some register fields of `sbr_regs` and a few widths are written as literal bit positions, the package keeps unused constants behind its lint waiver, and the lock sequence of the link receiver is written as two fixed steps rather than from `LOCK_SYMBOLS` (2) | found by a read-only review before the release and left alone, because the mutant and coverage tables are keyed by line; no behaviour depends on them |
+| the layout check finds nets with no wire at all, but no open inside a partly routed net | the router reports rule violations only, and no separate open check is run |
+| gate-level runs use no delays: the kit's cell models run with their specify blocks off, and the netlist's outputs reach the testbench 50 ps after the clock | they check function and reset behaviour, not timing, which `make pnr` checks by static analysis |
 | hub 0 boots in 10,330 cycles in `chain_mem_boot_three`, above the 10,064 that the hub 1 bound would give when scaled to its two small instances | the specification sets a bound for hub 1 only, so the figure is printed and not checked |
-| the staging RAM's platform model ORs the data of overlapping writes and drives X on its read data when not read | gate-level simulation with that model needs care; the RTL simulation model reads X in the same cases, so a read of stale data shows in simulation |
+| the staging RAM's platform model ORs the data of overlapping writes and drives X on its read data when not read | the gate-level runs use the project's own model of the macro (`dv/gate/fakeram7_256x32.sv`); the RTL simulation model reads X in the same cases, so a read of stale data shows in simulation |
