@@ -287,7 +287,7 @@ bind sbr_rx_fifo sbr_cover_fifo u_cover (
     .i_rst_n     (i_rst_n),
     .i_abort     (i_abort),
     .i_push      (i_push),
-    .i_retag     (retag),
+    .i_retag     (i_abort && count_nxt != '0),
     .i_read_entry(read_entry),
     .i_pending   (pending_r)
 );
