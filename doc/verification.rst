@@ -738,8 +738,14 @@ name line numbers, so they must be checked again whenever their file changes.
 
 The unit and link port tests alone exceed the 90% target for lines and
 branches, so the chain tests add cover points of the whole hub rather than
-line or branch coverage. One cover point, ``c_abort_retag_push``, was not
-reached in the run above. ``COVERAGE_SKIP`` in
+line or branch coverage. The cover points of the receive buffer read its
+retag condition as the abort with an entry left unread after the cycle
+(``i_abort && count_nxt != 0``). They were once bound to a signal that a
+rework of the buffer removed, which the bind then created as an undriven
+net, so ``c_abort_retag_push`` went unreached and the other buffer points
+counted that net. With the condition written in the bind, a run of
+``unit_rx_fifo``, ``unit_link_port_smoke``, ``link_frame_flit`` and
+``link_lock_loss`` reached all five. ``COVERAGE_SKIP`` in
 ``dv/coverage.mk`` names the tests that the coverage run leaves out, each
 with its reason, and the report lists them. It is empty.
 

@@ -104,14 +104,14 @@ Figures of this release, each from the make target named.
 | boot of hub 1 (8 x 2,048 x 32) from `i_wake_req` rising to `o_mem_ready` rising | 174,032 cycles or fewer | 84,143 with no fault, 131,472 with mixed faults, 158,042 with seven repairs, 168,282 with eight | `make test` (`chain_mem_boot_clean`, `chain_mem_boot_three`, `chain_mem_boot_seven`, `chain_mem_boot_all8`) |
 | segment pins quiet after a power-off request or a watchdog expiry in mid-commit | within 64 cycles | 5 cycles after power-off, 3 after the expiry | `make test` (`chain_shift_dr5`, `chain_mem_watchdog_commit`) |
 | REG_READ latency from the first START bit to the last END bit | none set | 1,578 cycles through one hop, 2,232 through two, 3,002 through three | `make test` (`chain_latency`) |
-| line and branch coverage of `rtl/`, six exclusions with reasons | 90% or more | 1,414 of 1,414 lines (100.0%), 728 of 730 branches (99.7%) | `make coverage` |
+| line and branch coverage of `rtl/`, six exclusions with reasons | 90% or more | 1,414 of 1,414 lines (100.0%), 727 of 730 branches (99.6%) | `make coverage` |
 | formal proofs | pass | 11 jobs pass, all full proofs, among them the credit counter by k-induction and the CRC rule on the receive path, the send path and the command engine | `make formal` |
 | mutants killed | all, at most two waived | 51 rows: 50 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
 
 `make test` makes 263 runs: the 82 unit, link port and checker tests under
 both simulators, the 81 chain tests under the second one with the hubs started
 from random values, and the bring-up and 17 hub reset tests there again from
-unknown values. CI_TIME_PLACEHOLDER
+unknown values. A full `.ci/run` took 35 minutes on eight cores.
 
 Layout of the default build at 2,083 ps (`make pnr`, with the WC and BC
 corners of the stock ASAP7 platform):
