@@ -158,6 +158,10 @@ Ports
      - in
      - NUM_SEGS
      - segment scan outputs
+   * - ``i_seg_busy``
+     - in
+     - NUM_SEGS
+     - segment controller busy, synchronous to ``i_clk``; tied low for a segment without a controller
 
 .. list-table:: Parameters
    :header-rows: 1
@@ -694,7 +698,8 @@ and eight landing words in flip-flops would not fit the flip-flop budget.
 SHIFT_COMMIT carries the shift length in bits in payload bits 12:0. After the
 sequence check it is answered at once: BUSY while the commit engine is active
 (sequence not advanced), BAD_ADDR for a segment at or above ``NUM_SEGS``,
-BAD_LEN for a length of 0 or above 4,096, NO_POWER while ``i_pwr_good`` is low,
+BUSY while the named segment's ``i_seg_busy`` bit is high (sequence not
+advanced), BAD_LEN for a length of 0 or above 4,096, NO_POWER while ``i_pwr_good`` is low,
 NOT_READY unless every chunk the length covers (chunks 0 to
 ``(length - 1) / 256``) is valid and the bank's captured flag is clear, and
 otherwise OK. An accepted commit clears every valid bit of the bank, so each
@@ -711,6 +716,12 @@ The commit engine drives the segment interface as follows, one step per cycle:
    edge, and writes it back as bank bit k.
 #. ``o_seg_update`` is high for one cycle.
 #. ``o_seg_sel`` falls.
+
+The hub samples ``i_seg_busy`` in the cycle in which it decides a commit,
+which is never earlier than the cycle after the update pulse of the commit
+before it. A segment controller that raises its busy bit in the cycle after
+an update pulse therefore never sees a commit start while it is busy. A bit
+that rises after a commit was accepted does not stop that commit.
 
 A segment shifts on every rising clock edge at which shift is high and its
 select is set, captures on an edge with capture high and updates on an edge
@@ -1021,3 +1032,548 @@ Interrupts
 when a BIST run or reload completes, unrepairable when a run completes with an
 UNREPAIRABLE instance, watchdog on expiry, chain check on a chain check
 failure, and link error on any CRC error, stomped packet or framing error on either port.
+
+Logic BIST companion
+--------------------
+
+The companion ``sbr_lbist`` tests the scan logic of a domain. It is placed
+beside the hub in the always-on supply of each domain that has scan logic, on
+the hub's clock and reset, and is reached only through two of the hub's
+segments: a control segment that holds its control register and a data
+segment that carries compressed scan data. The test pins, the link and the
+command set are those of the hub.
+
+It has two modes. In logic BIST mode it loads the domain's scan chains from an
+on-chip pseudo-random generator, applies at-speed launch and capture pulses
+and compacts the chain outputs into a signature, for a programmed number of
+patterns, with no tester traffic during the run. In compressed scan mode the
+tester's patterns arrive through SHIFT_LOAD and SHIFT_COMMIT to the data
+segment, are expanded on chip into every chain at once, and the compacted
+chain outputs return in the same commit's capture data, read with SHIFT_READ.
+
+Constants, codes and field positions appear by name in the package
+``sbr_lbist_pkg``.
+
+Companion ports
+~~~~~~~~~~~~~~~
+
+The one parameter is ``NUM_CHAINS``, 1 to 64, default 32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 14 58
+
+   * - port
+     - dir
+     - width
+     - function
+   * - ``i_clk``
+     - in
+     - 1
+     - the hub's clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - the hub's synchronous active-low reset
+   * - ``i_pwr_good``, ``i_wake_req``
+     - in
+     - 1
+     - the domain's power state, asynchronous, each through a two-flop synchronizer of the companion
+   * - ``i_ctl_sel``
+     - in
+     - 1
+     - the hub's select of the control segment
+   * - ``i_dat_sel``
+     - in
+     - 1
+     - the hub's select of the data segment
+   * - ``i_seg_capture``, ``i_seg_shift``, ``i_seg_update``, ``i_seg_tdi``
+     - in
+     - 1
+     - the hub's shared segment controls and scan data
+   * - ``o_ctl_tdo``
+     - out
+     - 1
+     - control segment output, to the hub's ``i_seg_tdo`` bit of that segment
+   * - ``o_dat_tdo``
+     - out
+     - 1
+     - data segment output, to the hub's ``i_seg_tdo`` bit of that segment
+   * - ``o_dat_busy``
+     - out
+     - 1
+     - to the hub's ``i_seg_busy`` bit of the data segment
+   * - ``o_test_mode``
+     - out
+     - 1
+     - the domain is under logic test
+   * - ``o_scan_en``
+     - out
+     - 1
+     - scan enable of the domain's scan cells
+   * - ``o_clk_en``
+     - out
+     - 1
+     - enable of the domain's test clock gates
+   * - ``o_chain_si``
+     - out
+     - NUM_CHAINS
+     - scan chain inputs
+   * - ``i_chain_so``
+     - in
+     - NUM_CHAINS
+     - scan chain outputs
+
+Every output is driven by a flip-flop. Every chain output is sampled by a
+flip-flop before compaction. The hub's ``i_seg_busy`` bit of the control
+segment is tied low.
+
+Domain side
+~~~~~~~~~~~
+
+In test mode the domain's scan cells are clocked from ``i_clk`` through a
+latch-based clock gate at each clock root, enabled by ``o_clk_en``. A cycle in
+which ``o_clk_en`` is high gives one rising edge at its end. On that edge a
+scan cell takes its scan input while ``o_scan_en`` is high and its functional
+input while it is low. A chain's first cell takes ``o_chain_si[i]``, each
+further cell takes the cell before it, and ``i_chain_so[i]`` is the last
+cell. Chains may be shorter than the chain length field. The clock gates, the
+scan multiplexers and the isolation of the domain's inputs, outputs and
+memories under ``o_test_mode`` belong to the domain.
+
+A path between scan cells that needs more than one hub cycle is tested at its
+own speed by the capture interval (see `Capture window`_). Compressed scan
+shifts the chains at the hub clock, so it needs scan paths that shift at
+480 MHz. Logic BIST can shift at a lower rate.
+
+Every fall of ``o_test_mode``, whether by EXIT, a power abort or a reset of the
+companion, must hold the domain's own reset until the domain's next wake,
+because its flip-flops still hold scan data. This rule belongs to the domain.
+
+Control register
+~~~~~~~~~~~~~~~~
+
+The control segment is a 40-bit shift register. On a rising edge with
+``i_ctl_sel`` high it loads its capture value when ``i_seg_capture`` is high,
+shifts when ``i_seg_shift`` is high, taking ``i_seg_tdi`` into bit 39 while
+bit 0 leaves, and acts on its contents when ``i_seg_update`` is high.
+``o_ctl_tdo`` is bit 0. A commit of 40 bits therefore leaves bank bit k in
+register bit k, and returns the captured bit k as bank bit k.
+
+.. list-table:: Control register, as shifted in
+   :header-rows: 1
+   :widths: 16 84
+
+   * - bits
+     - field
+   * - 31:0
+     - value
+   * - 35:32
+     - field number
+   * - 38:36
+     - op
+   * - 39
+     - ignored
+
+.. list-table:: Control register, as captured
+   :header-rows: 1
+   :widths: 16 84
+
+   * - bits
+     - field
+   * - 31:0
+     - value of the read field, zero above its width
+   * - 34:32
+     - state
+   * - 38:35
+     - result of the last op other than NOP
+   * - 39
+     - length error flag
+
+Every update makes its field number the read field, whatever its op, so the
+next capture returns that field. One commit therefore acts and reads back the
+field named by the commit before it. Reset makes SEED the read field.
+
+.. list-table:: Ops
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - op
+     - value
+     - action
+   * - NOP
+     - 0
+     - nothing but the read field; the result stays as it was
+   * - WRITE
+     - 1
+     - writes the value into the field
+   * - START_BIST
+     - 2
+     - starts a logic BIST run
+   * - START_SCAN
+     - 3
+     - enters compressed scan mode
+   * - STOP
+     - 4
+     - ends a run or compressed mode, keeping test mode
+   * - EXIT
+     - 5
+     - leaves test mode
+   * - unassigned
+     - 6, 7
+     - nothing, result BAD_OP
+
+.. list-table:: Fields
+   :header-rows: 1
+   :widths: 6 18 14 12 50
+
+   * - no.
+     - field
+     - legal values
+     - reset
+     - meaning
+   * - 0
+     - SEED
+     - nonzero
+     - 1
+     - generator start value of a logic BIST run
+   * - 1
+     - PATTERNS
+     - 1 to 65,535
+     - 1
+     - patterns P of a logic BIST run
+   * - 2
+     - LENGTH
+     - 1 to 4,096
+     - 32
+     - chain length L, the longest chain
+   * - 3
+     - PULSES
+     - 1 to 4
+     - 2
+     - clock pulses N of a capture window
+   * - 4
+     - INTERVAL
+     - 1, 2, 4, 8
+     - 1
+     - hub cycles I from one capture pulse to the next
+   * - 5
+     - SETTLE
+     - 0 to 7
+     - 1
+     - scan enable settle cycles S
+   * - 6
+     - RATE
+     - 1, 2, 4, 8
+     - 1
+     - hub cycles R from one shift to the next in logic BIST mode
+   * - 7
+     - WARMUP
+     - 0 to 255
+     - 32
+     - warm-up shifts W of a compressed pattern
+   * - 8
+     - MASK_LO
+     - bits 0 to ``NUM_CHAINS - 1``
+     - 0
+     - bit i set masks chain i
+   * - 9
+     - MASK_HI
+     - bits 0 to ``NUM_CHAINS - 33``
+     - 0
+     - bit i set masks chain 32 + i; present only when ``NUM_CHAINS`` is above 32
+   * - 10
+     - SIGNATURE
+     - read only
+     - 0
+     - the MISR
+   * - 11
+     - PATTERN_COUNT
+     - read only
+     - 0
+     - capture windows completed since the last start, 16 bits
+   * - 12
+     - STATUS
+     - read only
+     - 0
+     - bits 7:0 as capture bits 39:32, bits 28:16 the shift count of the last data commit
+
+Fields read back as written, with PULSES, INTERVAL and RATE as the values
+above (not encoded). Field numbers 13 to 15, and MASK_HI when ``NUM_CHAINS``
+is 32 or less, are absent and read as zero. A WRITE of a value outside the
+legal values, or of a set mask bit for a chain that does not exist, or to a
+read-only or absent field, changes nothing and gives the result RANGE.
+
+.. list-table:: States
+   :header-rows: 1
+   :widths: 16 8 76
+
+   * - state
+     - value
+     - meaning
+   * - IDLE
+     - 0
+     - not in test mode; after reset and after EXIT
+   * - BIST
+     - 1
+     - a logic BIST run outside its capture windows
+   * - WINDOW
+     - 2
+     - a capture window, in either mode
+   * - SCAN
+     - 3
+     - compressed scan mode outside a capture window
+   * - DONE
+     - 4
+     - a logic BIST run completed; test mode held
+   * - STOPPED
+     - 5
+     - a run or compressed mode ended by STOP; test mode held
+   * - ABORTED
+     - 6
+     - test mode dropped by a fall of a power input
+
+.. list-table:: Results
+   :header-rows: 1
+   :widths: 16 8 76
+
+   * - result
+     - value
+     - meaning
+   * - NONE
+     - 0
+     - no op other than NOP since reset
+   * - OK
+     - 1
+     - the op was taken
+   * - BUSY
+     - 2
+     - WRITE or a start refused in BIST, WINDOW or SCAN
+   * - NO_POWER
+     - 3
+     - WRITE or a start refused while the domain is not awake
+   * - RANGE
+     - 4
+     - WRITE refused for its value or field
+   * - LENGTH
+     - 5
+     - START_SCAN refused because W + L + D is above 4,096
+   * - BAD_OP
+     - 6
+     - unassigned op
+
+The domain is awake while the synchronized ``i_pwr_good`` and ``i_wake_req``
+are both high. A WRITE or a start is checked in this order: BUSY in BIST,
+WINDOW or SCAN; NO_POWER while the domain is not awake; then RANGE for a
+WRITE and LENGTH for a START_SCAN. A refused op changes nothing but the
+result and the read field. STOP and EXIT are always taken. NOP changes
+nothing, so a status read never disturbs a run or the configuration.
+
+.. list-table:: Op by state
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - op
+     - IDLE, DONE, STOPPED, ABORTED
+     - BIST, WINDOW
+     - SCAN
+   * - WRITE
+     - written (awake)
+     - BUSY
+     - BUSY
+   * - START_BIST
+     - run starts (awake)
+     - BUSY
+     - BUSY
+   * - START_SCAN
+     - compressed mode (awake, length legal)
+     - BUSY
+     - BUSY
+   * - STOP
+     - no change, OK
+     - STOPPED
+     - STOPPED
+   * - EXIT
+     - IDLE, OK
+     - IDLE
+     - IDLE
+
+The length error flag is set when a data commit's shift count differs from
+W + L + D, and cleared by a start and by EXIT.
+
+An op acts at the edge that ends its update cycle, called cycle v below, and
+its effects on the outputs are seen from cycle v + 1.
+
+Generator and phase shifter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The generator G is a 32-bit linear feedback register in internal XOR form with
+the primitive polynomial x^32 + x^22 + x^2 + x + 1. One step is
+
+``G' = (G << 1) ^ (G[31] ? 32'h0040_0007 : 0) ^ (b ? 32'h0101_0101 : 0)``
+
+where b is the tester's bit in compressed mode (injected at bits 0, 8, 16 and
+24) and 0 in logic BIST mode. START_BIST loads SEED into G. In compressed mode
+the capture pulse of a data commit clears G.
+
+The phase shifter drives chain i from three generator bits. In every cycle of
+test mode, ``o_chain_si[i]`` holds the XOR of the three bits of G named for
+chain i in the table below, as G stood in the cycle before, and it is low
+outside test mode. Within the first 65,536 steps no chain's sequence is a
+shifted copy of another's. The table was drawn by ``rtl/gen/sbr_lbist_taps.py``,
+which also writes it into ``sbr_lbist_pkg``.
+
+.. include:: lbist_taps.rst
+
+A step of G requested in cycle t reaches the chains in cycle t + 2: that cycle
+has ``o_clk_en`` high and ``o_chain_si`` equal to the phase shifter of the
+stepped G.
+
+Compactor and MISR
+~~~~~~~~~~~~~~~~~~
+
+Chain outputs are sampled into flip-flops at every edge. Chain i is masked
+when its bit is set in MASK_LO (i below 32) or MASK_HI (i from 32); a masked
+chain counts as 0. In the cycle after a chain shift the sampled outputs are
+those shifted out by it.
+
+The MISR M is a 32-bit register in internal XOR form with the same polynomial.
+For each chain shift with the MISR on it takes one step
+
+``M' = (M << 1) ^ (M[31] ? 32'h0040_0007 : 0) ^ D``
+
+where bit j of D is the XOR of the masked outputs of chains i with
+i mod 32 = j. Chains 32 to 63 therefore fold onto bits 0 to 31. START_BIST
+clears M. M holds otherwise, and is read as SIGNATURE.
+
+``o_dat_tdo`` is the XOR of the masked chain outputs as sampled one cycle
+before, so a bit shifted out of the chains by a chain shift in cycle t is
+seen at ``o_dat_tdo`` in cycle t + 2.
+
+Logic BIST run
+~~~~~~~~~~~~~~
+
+START_BIST raises ``o_test_mode`` and ``o_scan_en`` in cycle v + 1, loads SEED
+into G, clears M and PATTERN_COUNT and enters BIST. The run is P + 1 groups of
+L chain shifts with P capture windows between them. Group 0 is the first load
+and runs with the MISR off, because the chains hold unknown values. Groups 1
+to P run with the MISR on, and each unloads the responses of the window before
+it while it loads the next pattern. The generator steps once for each chain
+shift, and chain shift m of the run (m from 0) takes the phase shifter of G
+after m + 1 steps from SEED.
+
+The chain shifts of group p are the cycles ``c_p + kR`` for k from 0 to L - 1,
+where
+
+- ``c_0 = v + 3``,
+- ``c_(p+1) = c_p + (L - 1)R + 2S + (N - 1)I + 5``.
+
+The capture window after group p starts in cycle ``c_p + (L - 1)R + 1``.
+After the last chain shift of group P, in cycle ``e = c_P + (L - 1)R``,
+``o_scan_en`` falls in cycle e + 1 and the state is DONE from cycle e + 2,
+with the final signature. ``o_test_mode`` stays high. The run therefore takes
+
+``T = (P + 1)(L - 1)R + P(2S + (N - 1)I + 5) + 5``
+
+cycles from v to the first cycle of DONE. The signature does not depend on R.
+
+Capture window
+~~~~~~~~~~~~~~
+
+A capture window starting in cycle a runs as follows, with S the settle
+cycles, N the pulses and I the interval:
+
+#. Cycle a: ``o_scan_en`` falls, ``o_clk_en`` is low.
+#. Cycles a + 1 to a + S: settle, clock stopped.
+#. Cycles ``a + 1 + S + kI`` for k from 0 to N - 1: ``o_clk_en`` high for one
+   cycle; low in every other cycle of the window.
+#. The S cycles after the last pulse: settle, clock stopped.
+#. Cycle ``r = a + 2S + (N - 1)I + 2``: ``o_scan_en`` rises, ``o_clk_en`` low.
+
+The window lasts from a to r, and the state reads WINDOW in those cycles.
+PATTERN_COUNT counts the window in cycle r. Launch and capture therefore come
+I hub cycles apart, and ``o_scan_en`` never changes in a cycle in which
+``o_clk_en`` is high. With N = 1 the one pulse follows the last shift by
+S + 2 cycles or more and tests no path at speed.
+
+Compressed scan
+~~~~~~~~~~~~~~~
+
+START_SCAN checks W + L + D against 4,096, where D = 4 is the companion's
+pipeline depth. If the sum is larger the op is refused with the result LENGTH.
+Otherwise it raises ``o_test_mode`` and ``o_scan_en`` in cycle v + 1, clears
+PATTERN_COUNT, the length error flag and the shift count, and enters SCAN,
+which opens the data segment. G and the chains keep their contents.
+
+Each pattern is one commit to the data segment with capture requested and a
+length of n = W + L + D. Its capture pulse clears G and the shift count. Let
+``t_k`` be the cycle of its shift k (k from 0 to n - 1), with tester bit
+``b_k`` on ``i_seg_tdi``. Then:
+
+- Each shift steps G with ``b_k`` injected, so ``G_0 = 0`` and
+  ``G_(k+1) = step(G_k, b_k)``.
+- Shifts 0 to W - 1 are the warm-up. The chains hold.
+- Shift k from W on is chain shift j = k - W, in cycle ``t_k + 2``, with
+  chain input i equal to the phase shifter of ``G_(k+1)`` for chain i.
+- The bit the hub samples in shift k (bank bit k) is the compacted output of
+  chain shift k - W - D when k is W + D or more. Bank bits 0 to W + D - 1
+  carry no response and their values are not specified.
+
+A commit of exactly W + L + D bits therefore gives L + D chain shifts. A chain
+of length l keeps the inputs of chain shifts L + D - l to L + D - 1, so the
+first D inputs of a full-length chain fall out again, and chain shift j for
+j below l shifts out the response captured in that chain's cell l - 1 - j
+(counting from the scan input). Every scan cell's response appears exactly
+once in bank bits W + D to W + L + D - 1. For a shorter chain the bank bits
+after its responses carry its own inputs from the start of the load.
+
+The data commit's update pulse in cycle u starts a capture window in cycle
+a = u + 2, after the last chain shift, which the hub's commit engine places
+in cycle u + 1. The window captures the pattern just loaded. The captured
+bank of a data commit therefore holds the responses of the pattern before it,
+and the first pattern after START_SCAN returns none. A last commit of W + L + D
+bits whose stimulus is ignored unloads the responses of the last pattern.
+
+The companion counts the shifts of each data commit and compares the count
+with W + L + D at its update pulse. A different count sets the length error
+flag. The window is taken all the same. STATUS bits 28:16 hold the count of
+the last data commit until the next capture pulse.
+
+A data commit without capture requested is taken the same way, except that
+G is not cleared.
+
+Data segment busy
+~~~~~~~~~~~~~~~~~
+
+``o_dat_busy`` is high in every state other than SCAN, and in SCAN from the
+cycle after a data commit's update pulse (u + 1) through the last cycle of its
+capture window (r). The hub decides a commit no earlier than the cycle after
+the previous commit's update pulse, so a data commit can never shift the
+chains during a window or outside compressed mode. The companion ignores the
+data segment's controls while ``o_dat_busy`` is high. The hub runs one commit
+at a time, so nothing reaches the control segment during a data commit,
+though a control commit can meet a data commit's window.
+
+Stop, power and reset
+~~~~~~~~~~~~~~~~~~~~~
+
+STOP in BIST, WINDOW or SCAN drops ``o_clk_en`` and ``o_scan_en`` from
+cycle v + 1, takes no further chain shift and enters STOPPED with
+``o_test_mode`` held. The signature holds every step of the chain shifts that
+reached the domain up to cycle v. EXIT in any state drops ``o_test_mode``,
+``o_scan_en`` and ``o_clk_en`` from cycle v + 1, takes no further chain shift
+and enters IDLE. ``o_chain_si`` is low from the same cycle.
+
+When the domain is not awake while ``o_test_mode`` is high, whatever the state,
+the companion takes the same stop as EXIT and enters ABORTED. Every output
+toward the domain is low within 64 cycles of either power input falling at
+its synchronizer input. SIGNATURE and PATTERN_COUNT hold their values. A
+start is refused while the domain is not awake, so a fall of a power input
+in IDLE changes nothing.
+
+Reset drives every output low, including ``o_dat_busy`` and both segment
+outputs, clears the state to IDLE, the result to NONE, G, M and
+PATTERN_COUNT to 0, and returns the configuration to its reset values. The
+hub shares the reset, so it cannot start a commit to the data segment while
+``o_dat_busy`` is low in reset. A control-segment capture, shift or update in
+the first cycle after reset is taken.

@@ -98,4 +98,65 @@ enum sbr_mem_state {
   SBR_MEM_UNREPAIRABLE = 4
 };
 
+/* logic BIST companion: control register on its control segment, 40 bits, bit 0 shifted first */
+#define SBR_LBIST_CTL_BITS 40u
+#define SBR_LBIST_PIPE_DEPTH 4u
+#define SBR_LBIST_MAX_COMMIT 4096u
+#define SBR_LBIST_POLY 0x00400007u
+#define SBR_LBIST_INJECT 0x01010101u
+
+/* as shifted in: value in bits 31:0, field in the low bits of the upper word */
+#define SBR_LBIST_CMD_HI(op, field) ((((uint32_t)(op) & 0x7u) << 4) | ((uint32_t)(field) & 0xFu))
+
+/* as captured: value of the read field in bits 31:0, status byte in bits 39:32 */
+#define SBR_LBIST_STATE(status) ((status) & 0x7u)
+#define SBR_LBIST_RESULT(status) (((status) >> 3) & 0xFu)
+#define SBR_LBIST_LENGTH_ERROR (1u << 7)
+#define SBR_LBIST_COUNT(status) (((status) >> 16) & 0x1FFFu)
+
+enum sbr_lbist_op {
+  SBR_LBIST_NOP = 0,
+  SBR_LBIST_WRITE = 1,
+  SBR_LBIST_START_BIST = 2,
+  SBR_LBIST_START_SCAN = 3,
+  SBR_LBIST_STOP = 4,
+  SBR_LBIST_EXIT = 5
+};
+
+enum sbr_lbist_field {
+  SBR_LBIST_SEED = 0,
+  SBR_LBIST_PATTERNS = 1,
+  SBR_LBIST_LENGTH = 2,
+  SBR_LBIST_PULSES = 3,
+  SBR_LBIST_INTERVAL = 4,
+  SBR_LBIST_SETTLE = 5,
+  SBR_LBIST_RATE = 6,
+  SBR_LBIST_WARMUP = 7,
+  SBR_LBIST_MASK_LO = 8,
+  SBR_LBIST_MASK_HI = 9,
+  SBR_LBIST_SIGNATURE = 10,
+  SBR_LBIST_PATTERN_COUNT = 11,
+  SBR_LBIST_STATUS = 12
+};
+
+enum sbr_lbist_state {
+  SBR_LBIST_IDLE = 0,
+  SBR_LBIST_BIST = 1,
+  SBR_LBIST_WINDOW = 2,
+  SBR_LBIST_SCAN = 3,
+  SBR_LBIST_DONE = 4,
+  SBR_LBIST_STOPPED = 5,
+  SBR_LBIST_ABORTED = 6
+};
+
+enum sbr_lbist_result {
+  SBR_LBIST_NONE = 0,
+  SBR_LBIST_OK = 1,
+  SBR_LBIST_BUSY = 2,
+  SBR_LBIST_NO_POWER = 3,
+  SBR_LBIST_RANGE = 4,
+  SBR_LBIST_LENGTH_LONG = 5,
+  SBR_LBIST_BAD_OP = 6
+};
+
 #endif
