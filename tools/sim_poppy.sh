@@ -14,15 +14,19 @@ case "$mode" in
   run)
     seed=$1
     shift
-    # SIM_START=random runs every instance of SIM_START_MODULE in two states from values drawn with
-    # SIM_START_SEED. Poppy takes one such seed a run and draws each instance's values from it and the
-    # instance path. Without SIM_START, or with x, the whole design starts unknown.
+    # SIM_START=random runs every instance of the modules in SIM_START_MODULE (names separated by
+    # spaces or commas) in two states from values drawn with SIM_START_SEED. Poppy takes one such seed
+    # a run and draws each instance's values from it and the instance path, and it takes one
+    # --two-state-module per module. Without SIM_START, or with x, the whole design starts unknown.
     start=()
     case "${SIM_START:-x}" in
       x) ;;
       random)
         [ -n "${SIM_START_MODULE:-}" ] || { echo "$0: SIM_START=random needs SIM_START_MODULE" >&2; exit 2; }
-        start=(--two-state=random:"${SIM_START_SEED:-$seed}" --two-state-module "$SIM_START_MODULE")
+        start=(--two-state=random:"${SIM_START_SEED:-$seed}")
+        for module in ${SIM_START_MODULE//,/ }; do
+          start+=(--two-state-module "$module")
+        done
         ;;
       *)
         echo "$0: unknown start ${SIM_START}" >&2
