@@ -150,7 +150,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--only", default="", help="regular expression on test names")
-    parser.add_argument("--start-module", default="sbr_top", help="module whose state start= sets")
+    parser.add_argument("--start-module", default="sbr_top sbr_lbist",
+                        help="modules whose state start= sets, separated by spaces")
     options = parser.parse_args()
 
     tests = read_list(ROOT / options.list)
