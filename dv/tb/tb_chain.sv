@@ -4,6 +4,7 @@ module tb_chain;
   import sbr_pkg::*;
   import sbr_model_pkg::*;
   import sbr_mem_model_pkg::*;
+  import sbr_lbist_model_pkg::*;
 
   localparam int unsigned NUM_HUBS = 3;
   localparam int unsigned LAST_HUB = NUM_HUBS - 1;
@@ -373,6 +374,129 @@ module tb_chain;
       .i_seg_tdo(seg_tdo2)
   );
 
+  // logic bist companions on hub 1 and hub 2, each with a domain model on its chains
+
+  localparam int unsigned FIRST_LBIST_HUB = 1;
+  localparam int unsigned LBIST1_CHAINS = 32;
+  localparam int unsigned LBIST2_CHAINS = 40;
+  localparam int unsigned LBIST1_CTL_SEG = 28;
+  localparam int unsigned LBIST1_DAT_SEG = 29;
+  localparam int unsigned LBIST2_CTL_SEG = 60;
+  localparam int unsigned LBIST2_DAT_SEG = 61;
+  localparam int unsigned CHAIN_MAX_CELLS = 64;
+
+  logic [HUB1_SEGS-1:0] bank_tdo1;
+  logic [HUB2_SEGS-1:0] bank_tdo2;
+  logic [LAST_HUB:FIRST_LBIST_HUB] lbist_ctl_tdo;
+  logic [LAST_HUB:FIRST_LBIST_HUB] lbist_dat_tdo;
+  logic [LAST_HUB:FIRST_LBIST_HUB] lbist_dat_busy;
+  logic [LAST_HUB:FIRST_LBIST_HUB] lbist_test_mode;
+  logic [LAST_HUB:FIRST_LBIST_HUB] lbist_scan_en;
+  logic [LAST_HUB:FIRST_LBIST_HUB] lbist_clk_en;
+  logic [LAST_HUB:FIRST_LBIST_HUB] domain_wake;
+  logic [LBIST1_CHAINS-1:0] chain_si1;
+  logic [LBIST1_CHAINS-1:0] chain_so1;
+  logic [LBIST2_CHAINS-1:0] chain_si2;
+  logic [LBIST2_CHAINS-1:0] chain_so2;
+  logic [HUB1_SEGS-1:0] lbist_seg_busy1;
+  logic [HUB2_SEGS-1:0] lbist_seg_busy2;
+
+  function automatic bit is_lbist_segment(int unsigned h, int unsigned s);
+    case (h)
+      1: return s == LBIST1_CTL_SEG || s == LBIST1_DAT_SEG;
+      2: return s == LBIST2_CTL_SEG || s == LBIST2_DAT_SEG;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // the companion segments take the place of the segment models' bits
+  always_comb begin
+    seg_tdo1 = bank_tdo1;
+    seg_tdo1[LBIST1_CTL_SEG] = lbist_ctl_tdo[1];
+    seg_tdo1[LBIST1_DAT_SEG] = lbist_dat_tdo[1];
+    seg_tdo2 = bank_tdo2;
+    seg_tdo2[LBIST2_CTL_SEG] = lbist_ctl_tdo[2];
+    seg_tdo2[LBIST2_DAT_SEG] = lbist_dat_tdo[2];
+  end
+
+  // busy bits of the data segments, for the hubs' i_seg_busy
+  assign lbist_seg_busy1 = HUB1_SEGS'(lbist_dat_busy[1]) << LBIST1_DAT_SEG;
+  assign lbist_seg_busy2 = HUB2_SEGS'(lbist_dat_busy[2]) << LBIST2_DAT_SEG;
+
+  assign domain_wake = pwr_good[LAST_HUB:FIRST_LBIST_HUB] & wake_req[LAST_HUB:FIRST_LBIST_HUB];
+
+  sbr_lbist #(
+      .NUM_CHAINS(LBIST1_CHAINS)
+  ) lbist1 (
+      .i_clk(clk1),
+      .i_rst_n(rst1_n),
+      .i_pwr_good(pwr_good[1]),
+      .i_wake_req(wake_req[1]),
+      .i_ctl_sel(seg_sel1[LBIST1_CTL_SEG]),
+      .i_dat_sel(seg_sel1[LBIST1_DAT_SEG]),
+      .i_seg_capture(seg_capture[1]),
+      .i_seg_shift(seg_shift[1]),
+      .i_seg_update(seg_update[1]),
+      .i_seg_tdi(seg_tdi[1]),
+      .o_ctl_tdo(lbist_ctl_tdo[1]),
+      .o_dat_tdo(lbist_dat_tdo[1]),
+      .o_dat_busy(lbist_dat_busy[1]),
+      .o_test_mode(lbist_test_mode[1]),
+      .o_scan_en(lbist_scan_en[1]),
+      .o_clk_en(lbist_clk_en[1]),
+      .o_chain_si(chain_si1),
+      .i_chain_so(chain_so1)
+  );
+
+  sbr_domain #(
+      .NUM_CHAINS(LBIST1_CHAINS),
+      .MAX_LENGTH(CHAIN_MAX_CELLS)
+  ) domain1 (
+      .i_clk(clk1),
+      .i_wake(domain_wake[1]),
+      .i_test_mode(lbist_test_mode[1]),
+      .i_scan_en(lbist_scan_en[1]),
+      .i_clk_en(lbist_clk_en[1]),
+      .i_chain_si(chain_si1),
+      .o_chain_so(chain_so1)
+  );
+
+  sbr_lbist #(
+      .NUM_CHAINS(LBIST2_CHAINS)
+  ) lbist2 (
+      .i_clk(clk2),
+      .i_rst_n(rst2_n),
+      .i_pwr_good(pwr_good[2]),
+      .i_wake_req(wake_req[2]),
+      .i_ctl_sel(seg_sel2[LBIST2_CTL_SEG]),
+      .i_dat_sel(seg_sel2[LBIST2_DAT_SEG]),
+      .i_seg_capture(seg_capture[2]),
+      .i_seg_shift(seg_shift[2]),
+      .i_seg_update(seg_update[2]),
+      .i_seg_tdi(seg_tdi[2]),
+      .o_ctl_tdo(lbist_ctl_tdo[2]),
+      .o_dat_tdo(lbist_dat_tdo[2]),
+      .o_dat_busy(lbist_dat_busy[2]),
+      .o_test_mode(lbist_test_mode[2]),
+      .o_scan_en(lbist_scan_en[2]),
+      .o_clk_en(lbist_clk_en[2]),
+      .o_chain_si(chain_si2),
+      .i_chain_so(chain_so2)
+  );
+
+  sbr_domain #(
+      .NUM_CHAINS(LBIST2_CHAINS),
+      .MAX_LENGTH(CHAIN_MAX_CELLS)
+  ) domain2 (
+      .i_clk(clk2),
+      .i_wake(domain_wake[2]),
+      .i_test_mode(lbist_test_mode[2]),
+      .i_scan_en(lbist_scan_en[2]),
+      .i_clk_en(lbist_clk_en[2]),
+      .i_chain_si(chain_si2),
+      .o_chain_so(chain_so2)
+  );
+
   // segments behind each hub
 
   localparam int unsigned SEG_MAX_BITS = 4096;
@@ -411,7 +535,7 @@ module tb_chain;
       .i_shift(seg_shift[1]),
       .i_update(seg_update[1]),
       .i_tdi(seg_tdi[1]),
-      .o_tdo(seg_tdo1)
+      .o_tdo(bank_tdo1)
   );
 
   sbr_segment_bank #(
@@ -424,7 +548,7 @@ module tb_chain;
       .i_shift(seg_shift[2]),
       .i_update(seg_update[2]),
       .i_tdi(seg_tdi[2]),
-      .o_tdo(seg_tdo2)
+      .o_tdo(bank_tdo2)
   );
 
   // unrolled, these loops copy a 4,096-bit mask into the C++ once per segment
@@ -2870,6 +2994,7 @@ module tb_chain;
 
   `include "tests_shift.svh"
   `include "tests_mem.svh"
+  `include "tests_lbist.svh"
 
   // test selection
 
@@ -2935,9 +3060,11 @@ module tb_chain;
       end else begin
         bit found_shift;
         bit found_mem;
+        bit found_lbist;
         run_shift_test(test_name, found_shift);
         if (!found_shift) run_mem_test(test_name, found_mem);
-        if (found_shift || found_mem) begin
+        if (!found_shift && !found_mem) run_lbist_test(test_name, found_lbist);
+        if (found_shift || found_mem || found_lbist) begin
         end else if (test_name.len() > 6 && test_name.substr(0, 5) == "noise_") begin
           noise_seed = test_name.substr(6, test_name.len() - 1).atoi();
           noise_commands = (soak > 0) ? soak : 100;

@@ -58,6 +58,7 @@ int unsigned seg_cap_count[NUM_HUBS];
 int unsigned seg_shift_count[NUM_HUBS];
 int unsigned seg_update_count[NUM_HUBS];
 logic [SEG_MAX_BITS-1:0] seg_tdi_bits[NUM_HUBS];
+logic [SEG_MAX_BITS-1:0] seg_tdo_bits[NUM_HUBS];
 bit seg_stop_pending[NUM_HUBS] = '{default: 1'b0};
 longint unsigned seg_stop_cycle[NUM_HUBS];
 int unsigned seg_stop_latency[NUM_HUBS] = '{default: 0};
@@ -77,17 +78,31 @@ function automatic logic [MAX_SEGS-1:0] seg_sel_of(int unsigned h);
   endcase
 endfunction
 
+function automatic logic seg_tdo_of(int unsigned h, int unsigned s);
+  case (h)
+    0: return seg_tdo0[s];
+    1: return seg_tdo1[s];
+    default: return seg_tdo2[s];
+  endcase
+endfunction
+
 function automatic logic [SEG_MAX_BITS-1:0] seg_mask(int unsigned h, int unsigned s);
   return (SEG_MAX_BITS'(1) << segment_bits(h, s)) - 1;
 endfunction
 
 // the segment's own state goes into the model where the specification leaves it open
 function automatic void seg_resync(int unsigned h, int unsigned s);
+  if (is_lbist_segment(h, s)) return;
   model_seg_set_shift_reg(h, s, seg_shift_hw(h, s));
 endfunction
 
 function automatic void seg_check_state(int unsigned h, int unsigned s, string what);
   logic [SEG_MAX_BITS-1:0] mask = seg_mask(h, s);
+  if (seg_conflicts_hw(h, s) != 0) begin
+    fail($sformatf("hub %0d segment %0d: capture, shift or update together on one edge", h, s));
+  end
+  // a companion segment has no state in the segment model
+  if (is_lbist_segment(h, s)) return;
   if (seg_updates_hw(h, s) != seg_updates[h][s]) begin
     fail($sformatf("hub %0d segment %0d %s: %0d updates, model %0d", h, s, what,
                    seg_updates_hw(h, s), seg_updates[h][s]));
@@ -95,9 +110,6 @@ function automatic void seg_check_state(int unsigned h, int unsigned s, string w
   if (((seg_update_hw(h, s) ^ seg_update_reg[h][s]) & mask) != 0) begin
     fail($sformatf("hub %0d segment %0d %s: update register differs from the model", h, s,
                    what));
-  end
-  if (seg_conflicts_hw(h, s) != 0) begin
-    fail($sformatf("hub %0d segment %0d: capture, shift or update together on one edge", h, s));
   end
 endfunction
 
@@ -133,7 +145,13 @@ function automatic void seg_finish(int unsigned h);
         break;
       end
     end
-    model_commit_complete(h);
+    if (is_lbist_segment(h, s)) begin
+      bit captured[$];
+      for (int k = 0; k < commit_length[h]; k++) captured.push_back(seg_tdo_bits[h][k]);
+      model_commit_done(h, captured);
+    end else begin
+      model_commit_complete(h);
+    end
     seg_check_state(h, s, "after a commit");
     seg_done_count[h]++;
   end
@@ -192,6 +210,7 @@ function automatic void seg_watch(int unsigned h, logic rst_n, int unsigned age)
     seg_shift_count[h] = 0;
     seg_update_count[h] = 0;
     seg_tdi_bits[h] = '0;
+    seg_tdo_bits[h] = '0;
   end
 
   // end of a commit
@@ -214,7 +233,10 @@ function automatic void seg_watch(int unsigned h, logic rst_n, int unsigned age)
   end
   if (shift === 1'b1) begin
     if (seg_update_count[h] != 0) fail($sformatf("hub %0d: shift after update", h));
-    if (seg_shift_count[h] < SEG_MAX_BITS) seg_tdi_bits[h][seg_shift_count[h]] = seg_tdi[h];
+    if (seg_shift_count[h] < SEG_MAX_BITS) begin
+      seg_tdi_bits[h][seg_shift_count[h]] = seg_tdi[h];
+      seg_tdo_bits[h][seg_shift_count[h]] = seg_tdo_of(h, seg_index[h]);
+    end
     seg_shift_count[h]++;
   end
   if (update === 1'b1) begin
@@ -396,10 +418,13 @@ endtask
 // a segment of this length if the hub has one
 function automatic int unsigned pick_segment(int unsigned h, int unsigned length,
                                              int unsigned fallback);
-  for (int s = 0; s < hub_segs(h); s++) begin
-    if (segment_bits(h, s) == length) return s;
+  int unsigned s;
+  for (s = 0; s < hub_segs(h); s++) begin
+    if (segment_bits(h, s) == length && !is_lbist_segment(h, s)) return s;
   end
-  return fallback % hub_segs(h);
+  s = fallback % hub_segs(h);
+  while (is_lbist_segment(h, s)) s = (s + 1) % hub_segs(h);
+  return s;
 endfunction
 
 function automatic void check_all_segments(string what);
@@ -1262,6 +1287,7 @@ function automatic void random_new(int unsigned t);
     else if (prefix > 0 && range < 80) length = $urandom_range(1, 256 * prefix);
     else length = $urandom_range(1, MAX_SHIFT_BITS);
     segment = $urandom_range(cfg_num_segs[t] - 1);
+    if (is_lbist_segment(t, segment)) segment -= 2;
     if (cfg_num_segs[t] < MAX_SEGS && $urandom_range(99) < 8)
       segment = $urandom_range(cfg_num_segs[t], MAX_SEGS - 1);
     seq = random_state_seq(t);
