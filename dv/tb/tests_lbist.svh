@@ -68,6 +68,7 @@ bit ctl_error[NUM_HUBS] = '{default: 1'b0};
 logic [CTL_BITS-1:0] ctl_expected[NUM_HUBS];
 longint ctl_update_cycle[NUM_HUBS];
 int unsigned ctl_result[NUM_HUBS];
+int unsigned ctl_state_at_update[NUM_HUBS];
 int unsigned ctl_updates[NUM_HUBS] = '{default: 0};
 
 // power inputs as the companion's synchronizers pass them on
@@ -245,6 +246,7 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
       ctl_shadow[h] = {seg_tdi[h], ctl_shadow[h][CTL_BITS-1:1]};
     end
     if (seg_update[h] === 1'b1) begin
+      ctl_state_at_update[h] = lbist_ref[h].state;
       ctl_result[h] = lbist_ref[h].update(ctl_shadow[h], t);
       ctl_update_cycle[h] = t;
       ctl_updates[h]++;
@@ -344,6 +346,7 @@ function automatic sbr_domain_pkg::sbr_domain_cfg domain_draw(int unsigned h, in
   sbr_domain_pkg::sbr_domain_cfg cfg = new(lbist_chains(h));
   for (int c = 0; c < lbist_chains(h); c++) cfg.set_length(c, scan_chain_length(c, length));
   cfg.draw_table(seed);
+  cfg.clear_slow_path();
   return cfg;
 endfunction
 
@@ -354,11 +357,13 @@ function automatic void lbist_begin(int unsigned h, int unsigned length, int uns
                  lbist_chains(h), length, seed));
 endfunction
 
-// the domain's wake request; the hub boots its memories meanwhile
-task automatic domain_wake_set(int unsigned h, bit value);
-  if (h == 1) power1.set_wake(value);
-  else power2.set_wake(value);
-  ref_cycles(16);
+// the domain wakes through its power controller, and the hub boots its memories meanwhile
+task automatic domain_boot(int unsigned h);
+  mem_boot(h, "boot for the companion");
+endtask
+
+task automatic domain_sleep(int unsigned h);
+  mem_sleep(h);
 endtask
 
 task automatic lbist_wrap_up(string what);
@@ -369,29 +374,825 @@ task automatic lbist_wrap_up(string what);
   end
 endtask
 
+
+// fields of a logic bist run, written where they differ from what the companion holds
+
+lbm_config_t lbist_written[NUM_HUBS];
+
+function automatic lbm_config_t reset_fields();
+  lbm_config_t fields;
+  fields.seed = 1;
+  fields.patterns = 1;
+  fields.length = 32;
+  fields.pulses = 2;
+  fields.interval = 1;
+  fields.settle = 1;
+  fields.rate = 1;
+  fields.warmup = 32;
+  fields.mask_lo = '0;
+  fields.mask_hi = '0;
+  return fields;
+endfunction
+
+function automatic lbm_config_t run_fields(int unsigned patterns, int unsigned length,
+                                           int unsigned pulses = 2, int unsigned interval = 1,
+                                           int unsigned settle = 2, int unsigned rate = 1,
+                                           logic [31:0] seed = 32'h1357_9bdf);
+  lbm_config_t fields = reset_fields();
+  fields.seed = seed;
+  fields.patterns = patterns;
+  fields.length = length;
+  fields.pulses = pulses;
+  fields.interval = interval;
+  fields.settle = settle;
+  fields.rate = rate;
+  fields.mask_lo = '0;
+  fields.mask_hi = '0;
+  return fields;
+endfunction
+
+
+task automatic lbist_set_fields(int unsigned h, lbm_config_t fields);
+  logic [CTL_BITS-1:0] captured;
+  logic [7:0] status;
+  lbm_config_t now = lbist_written[h];
+  if (fields.seed != now.seed) lbist_write(h, LBM_FIELD_SEED, fields.seed, captured);
+  if (fields.patterns != now.patterns) lbist_write(h, LBM_FIELD_PATTERNS, fields.patterns, captured);
+  if (fields.length != now.length) lbist_write(h, LBM_FIELD_LENGTH, fields.length, captured);
+  if (fields.pulses != now.pulses) lbist_write(h, LBM_FIELD_PULSES, fields.pulses, captured);
+  if (fields.interval != now.interval) lbist_write(h, LBM_FIELD_INTERVAL, fields.interval, captured);
+  if (fields.settle != now.settle) lbist_write(h, LBM_FIELD_SETTLE, fields.settle, captured);
+  if (fields.rate != now.rate) lbist_write(h, LBM_FIELD_RATE, fields.rate, captured);
+  if (fields.warmup != now.warmup) lbist_write(h, LBM_FIELD_WARMUP, fields.warmup, captured);
+  if (fields.mask_lo != now.mask_lo) lbist_write(h, LBM_FIELD_MASK_LO, fields.mask_lo, captured);
+  if (fields.mask_hi != now.mask_hi) lbist_write(h, LBM_FIELD_MASK_HI, fields.mask_hi, captured);
+  lbist_written[h] = fields;
+  lbist_status(h, status);
+  if (status_result(status) != LBM_RESULT_OK && status_result(status) != LBM_RESULT_NONE)
+    fail($sformatf("hub %0d companion: last field write gave %s", h,
+                   lbist_result_name(status_result(status))));
+endtask
+
+// the specification's run time from the update cycle of START_BIST to the first cycle of DONE
+function automatic longint run_time(lbm_config_t fields);
+  longint p = fields.patterns;
+  longint l = fields.length;
+  return (p + 1) * (l - 1) * fields.rate +
+      p * (2 * fields.settle + (fields.pulses - 1) * fields.interval + 5) + 5;
+endfunction
+
+// an undisturbed run of a fresh model on this description, for signatures to compare against
+function automatic logic [31:0] predict_signature(int unsigned h, sbr_domain_pkg::sbr_domain_cfg cfg,
+                                                  lbm_config_t fields, output logic [31:0] unknown);
+  lbm_lbist m = new(lbist_chains(h), cfg);
+  logic [31:0] values[10] = '{fields.seed, fields.patterns, fields.length, fields.pulses,
+                              fields.interval, fields.settle, fields.rate, fields.warmup,
+                              fields.mask_lo, fields.mask_hi};
+  longint t = 0;
+  m.reset(t);
+  m.set_awake(1'b1, t + 1);
+  for (int f = 0; f < 10; f++) begin
+    t += 64;
+    if (f == LBM_FIELD_MASK_HI && lbist_chains(h) <= 32) continue;
+    void'(m.update(ctl_word(LBM_OP_WRITE, f, values[f]), t));
+  end
+  m.run_bist(t + 64);
+  unknown = m.signature_unknown;
+  return m.signature;
+endfunction
+
+// a whole run: start, wait for its last chain shift, read the signature
+task automatic lbist_start(int unsigned h, string what);
+  logic [CTL_BITS-1:0] captured;
+  lbist_op(h, LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, captured);
+  if (ctl_result[h] != LBM_RESULT_OK || run_start[h] != ctl_update_cycle[h])
+    fail($sformatf("%s: hub %0d companion did not take START_BIST (%s)", what, h,
+                   lbist_result_name(ctl_result[h])));
+endtask
+
+task automatic wait_run_end(int unsigned h, lbm_config_t fields, string what);
+  longint limit = 4 * run_time(fields) + 20_000;
+  longint from = lbist_now[h];
+  int unsigned shifts = (fields.patterns + 1) * fields.length;
+  while (run_shifts[h].size() < shifts && lbist_now[h] - from < limit) @(posedge clk_ref);
+  ref_cycles(16);
+  if (run_shifts[h].size() != shifts)
+    fail($sformatf("%s: hub %0d companion gave %0d chain shifts, expected %0d", what, h,
+                   run_shifts[h].size(), shifts));
+endtask
+
+// chain shifts and capture pulses at the domain pins against the specification's schedule
+function automatic longint check_schedule(int unsigned h, lbm_config_t fields, string what);
+  longint c = 3;
+  longint expect_shifts[$];
+  longint expect_pulses[$];
+  longint window = 2 * fields.settle + (fields.pulses - 1) * fields.interval + 5;
+  for (int p = 0; p <= fields.patterns; p++) begin
+    for (int k = 0; k < fields.length; k++) expect_shifts.push_back(c + k * fields.rate);
+    if (p < fields.patterns) begin
+      longint a = c + (fields.length - 1) * fields.rate + 1;
+      for (int k = 0; k < fields.pulses; k++)
+        expect_pulses.push_back(a + 1 + fields.settle + k * fields.interval);
+    end
+    c += (fields.length - 1) * fields.rate + window;
+  end
+  if (run_shifts[h] != expect_shifts) begin
+    int unsigned k = 0;
+    while (k < run_shifts[h].size() && k < expect_shifts.size() && run_shifts[h][k] == expect_shifts[k]) k++;
+    fail($sformatf("%s: hub %0d chain shift %0d in cycle v + %0d, expected v + %0d (%0d shifts)", what,
+                   h, k, (k < run_shifts[h].size()) ? run_shifts[h][k] : -1,
+                   (k < expect_shifts.size()) ? expect_shifts[k] : -1, run_shifts[h].size()));
+  end
+  if (run_pulses[h] != expect_pulses) begin
+    int unsigned k = 0;
+    while (k < run_pulses[h].size() && k < expect_pulses.size() && run_pulses[h][k] == expect_pulses[k]) k++;
+    fail($sformatf("%s: hub %0d capture pulse %0d in cycle v + %0d, expected v + %0d (%0d pulses)", what,
+                   h, k, (k < run_pulses[h].size()) ? run_pulses[h][k] : -1,
+                   (k < expect_pulses.size()) ? expect_pulses[k] : -1, run_pulses[h].size()));
+  end
+  return (run_shifts[h].size() > 0) ? run_shifts[h][$] + 2 : -1;
+endfunction
+
+// signature read through the control segment, against the model that followed the run
+task automatic check_signature(int unsigned h, string what, output logic [31:0] signature);
+  logic [7:0] status;
+  lbist_read(h, LBM_FIELD_SIGNATURE, signature, status);
+  if (lbist_ref[h].signature_unknown != 0) begin
+    fail($sformatf("%s: hub %0d model signature has unknown bits %08h", what, h,
+                   lbist_ref[h].signature_unknown));
+  end else if (signature !== lbist_ref[h].signature) begin
+    fail($sformatf("%s: hub %0d signature %08h, model %08h", what, h, signature,
+                   lbist_ref[h].signature));
+  end
+endtask
+
+// a run from its start to its signature, with the schedule checked; returns the signature
+task automatic lbist_run(int unsigned h, lbm_config_t fields, string what,
+                         output logic [31:0] signature, output longint cycles);
+  logic [7:0] status;
+  logic [31:0] count;
+  lbist_set_fields(h, fields);
+  lbist_start(h, what);
+  wait_run_end(h, fields, what);
+  cycles = check_schedule(h, fields, what);
+  if (cycles != run_time(fields))
+    fail($sformatf("%s: hub %0d run took %0d cycles, specification %0d", what, h, cycles,
+                   run_time(fields)));
+  if (lbist_ref[h].run_cycles != run_time(fields))
+    fail($sformatf("%s: hub %0d model run time %0d, specification %0d", what, h,
+                   lbist_ref[h].run_cycles, run_time(fields)));
+  check_signature(h, what, signature);
+  lbist_read(h, LBM_FIELD_PATTERN_COUNT, count, status);
+  expect_status(h, status, LBM_STATE_DONE, LBM_RESULT_OK, what);
+  if (count != fields.patterns)
+    fail($sformatf("%s: hub %0d PATTERN_COUNT %0d after the run, expected %0d", what, h, count,
+                   fields.patterns));
+  if (lbist_test_mode[h] !== 1'b1) fail($sformatf("%s: hub %0d test mode not held in DONE", what, h));
+endtask
+
+task automatic lbist_exit(int unsigned h, string what);
+  logic [CTL_BITS-1:0] captured;
+  logic [7:0] status;
+  lbist_op(h, LBM_OP_EXIT, LBM_FIELD_STATUS, captured);
+  lbist_status(h, status);
+  expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_OK, what);
+  if (h == 1 ? !domain1.held_reset : !domain2.held_reset)
+    fail($sformatf("%s: hub %0d domain not held in reset after test mode fell", what, h));
+endtask
+
+function automatic bit domain_held(int unsigned h);
+  return (h == 1) ? domain1.held_reset : domain2.held_reset;
+endfunction
+
+// a faulty cell whose effect reaches the signature, by trial on fresh models
+function automatic bit find_fault(int unsigned h, lbm_config_t fields,
+                                  sbr_domain_pkg::fault_e kind, int unsigned extra,
+                                  output int unsigned chain, output int unsigned position,
+                                  output logic [31:0] good, output logic [31:0] faulty);
+  sbr_domain_pkg::sbr_domain_cfg cfg = domain_cfg[h];
+  logic [31:0] unknown;
+  good = predict_signature(h, cfg, fields, unknown);
+  for (int k = 0; k < 24; k++) begin
+    chain = (k * 13 + 3) % lbist_chains(h);
+    position = (k * 5 + 1) % cfg.get_length(chain);
+    cfg.set_fault(chain, position, kind, extra);
+    faulty = predict_signature(h, cfg, fields, unknown);
+    cfg.clear_faults();
+    if (faulty != good && unknown == 0) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
 // tests
 
 // reset values, writes read back, refused values, absent and read-only fields, unassigned ops
 task automatic test_lbist_fields();
-  logic [31:0] reset_value[13] = '{1, 1, 32, 2, 1, 1, 1, 32, 0, 0, 0, 0, 0};
+  logic [31:0] reset_value[16] = '{1, 1, 32, 2, 1, 1, 1, 32, 0, 0, 0, 0, 0, 0, 0, 0};
   logic [31:0] value;
   logic [7:0] status;
   logic [CTL_BITS-1:0] captured;
+  mem_setup();
   for (int h = FIRST_LBIST_HUB; h < NUM_HUBS; h++) lbist_begin(h, 16, h);
   for (int h = FIRST_LBIST_HUB; h < NUM_HUBS && !failed; h++) begin
     lbist_status(h, status);
     expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_NONE, "after reset");
+    if (status[7] !== 1'b0) fail($sformatf("hub %0d companion length error flag set after reset", h));
     for (int f = 0; f < 16; f++) begin
       lbist_read(h, f, value, status);
-      if (value !== ((f < 13) ? reset_value[f] : 32'h0))
+      if (value !== reset_value[f])
         fail($sformatf("hub %0d companion field %0d reads %08h after reset, expected %08h", h, f,
-                       value, (f < 13) ? reset_value[f] : 32'h0));
+                       value, reset_value[f]));
     end
     lbist_write(h, LBM_FIELD_PATTERNS, 7, captured);
-    lbist_status(h, status);
+    lbist_read(h, LBM_FIELD_PATTERNS, value, status);
     expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_NO_POWER, "write while asleep");
+    if (value !== 32'd1) fail($sformatf("hub %0d companion PATTERNS %0d after a refused write", h, value));
+  end
+  fork
+    domain_boot(1);
+    domain_boot(2);
+  join
+  for (int h = FIRST_LBIST_HUB; h < NUM_HUBS && !failed; h++) begin
+    logic [31:0] legal[10] = '{32'hdead_beef, 65_535, 4096, 4, 8, 7, 8, 255, 32'h8000_0001,
+                               32'h0000_0080};
+    logic [31:0] illegal[10] = '{0, 0, 4097, 5, 3, 8, 5, 256, 0, 32'h0000_0100};
+    int unsigned high_field = (lbist_chains(h) > 32) ? 10 : 9;
+    for (int f = 0; f < high_field; f++) begin
+      lbist_write(h, f, legal[f], captured);
+      lbist_read(h, f, value, status);
+      expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_OK, $sformatf("write field %0d", f));
+      if (value !== legal[f])
+        fail($sformatf("hub %0d companion field %0d reads %08h, written %08h", h, f, value,
+                       legal[f]));
+      if (f == LBM_FIELD_MASK_LO) continue;
+      lbist_write(h, f, illegal[f], captured);
+      lbist_read(h, f, value, status);
+      expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_RANGE,
+                    $sformatf("write of %0d to field %0d", illegal[f], f));
+      if (value !== legal[f])
+        fail($sformatf("hub %0d companion field %0d reads %08h after a refused write", h, f, value));
+    end
+    // the other legal limits
+    lbist_write(h, LBM_FIELD_PATTERNS, 1, captured);
+    lbist_write(h, LBM_FIELD_LENGTH, 1, captured);
+    lbist_write(h, LBM_FIELD_SETTLE, 0, captured);
+    lbist_write(h, LBM_FIELD_WARMUP, 0, captured);
+    lbist_write(h, LBM_FIELD_PATTERNS, 32'h0001_0000, captured);
+    lbist_read(h, LBM_FIELD_WARMUP, value, status);
+    expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_RANGE, "PATTERNS of 65,536");
+    if (value !== 32'd0) fail($sformatf("hub %0d companion WARMUP %0d, written 0", h, value));
+    // read-only and absent fields
+    for (int f = high_field; f < 16; f++) begin
+      lbist_write(h, f, 32'h1, captured);
+      lbist_read(h, f, value, status);
+      expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_RANGE, $sformatf("write to field %0d", f));
+      if (value !== 32'h0) fail($sformatf("hub %0d companion field %0d reads %08h", h, f, value));
+    end
+    // unassigned ops, then STOP and EXIT outside a run
+    for (int op = 6; op < 8; op++) begin
+      lbist_op(h, op, LBM_FIELD_STATUS, captured);
+      lbist_status(h, status);
+      expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_BAD_OP, $sformatf("op %0d", op));
+    end
+    lbist_op(h, LBM_OP_STOP, LBM_FIELD_STATUS, captured);
+    lbist_status(h, status);
+    expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_OK, "STOP in IDLE");
+    lbist_op(h, LBM_OP_NOP, LBM_FIELD_SEED, captured);
+    lbist_op(h, LBM_OP_EXIT, LBM_FIELD_SEED, captured);
+    lbist_status(h, status);
+    expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_OK, "EXIT in IDLE");
+    if (lbist_test_mode[h] !== 1'b0) fail($sformatf("hub %0d test mode after EXIT in IDLE", h));
   end
   lbist_wrap_up("fields");
+endtask
+
+// no fault: the signature of every companion equals the model's, on the specification's schedule
+task automatic test_lbist_signature();
+  logic [31:0] signature[NUM_HUBS];
+  longint cycles;
+  mem_setup();
+  fork
+    domain_boot(1);
+    domain_boot(2);
+  join
+  for (int h = FIRST_LBIST_HUB; h < NUM_HUBS; h++) begin
+    lbist_begin(h, 24, 10 + h);
+    lbist_written[h] = reset_fields();
+  end
+  for (int h = FIRST_LBIST_HUB; h < NUM_HUBS && !failed; h++) begin
+    lbm_config_t fields = run_fields(6, 24, 2, 1, 2, 1, 32'h0bad_cafe + h);
+    logic [31:0] unknown;
+    logic [31:0] predicted = predict_signature(h, domain_cfg[h], fields, unknown);
+    lbist_run(h, fields, $sformatf("hub %0d run", h), signature[h], cycles);
+    if (signature[h] !== predicted)
+      fail($sformatf("hub %0d signature %08h, fresh model %08h", h, signature[h], predicted));
+    note($sformatf("hub %0d: signature %08h after %0d patterns of %0d shifts", h, signature[h],
+                   fields.patterns, fields.length));
+    lbist_exit(h, $sformatf("hub %0d", h));
+  end
+  lbist_wrap_up("signature");
+endtask
+
+// a stuck-at and a slow-to-rise fault each give the model's faulty signature on both companions
+task automatic test_lbist_faults();
+  mem_setup();
+  fork
+    domain_boot(1);
+    domain_boot(2);
+  join
+  for (int h = FIRST_LBIST_HUB; h < NUM_HUBS; h++) begin
+    lbist_begin(h, 20, 20 + h);
+    lbist_written[h] = reset_fields();
+  end
+  for (int h = FIRST_LBIST_HUB; h < NUM_HUBS && !failed; h++) begin
+    lbm_config_t fields = run_fields(8, 20, 2, 1, 2, 1, 32'h2468_ace1 + h);
+    sbr_domain_pkg::fault_e kinds[2] = '{(h == 1) ? sbr_domain_pkg::FAULT_SA0 :
+                                         sbr_domain_pkg::FAULT_SA1, sbr_domain_pkg::FAULT_STR};
+    logic [31:0] good_run;
+    longint cycles;
+    lbist_run(h, fields, $sformatf("hub %0d without a fault", h), good_run, cycles);
+    foreach (kinds[i]) begin
+      int unsigned chain;
+      int unsigned position;
+      logic [31:0] good;
+      logic [31:0] faulty;
+      logic [31:0] signature;
+      string what = $sformatf("hub %0d %s", h, kinds[i].name());
+      if (!find_fault(h, fields, kinds[i], 1, chain, position, good, faulty)) begin
+        fail($sformatf("%s: no cell found whose fault the model sees in the signature", what));
+        continue;
+      end
+      if (good !== good_run) fail($sformatf("%s: run without a fault %08h, fresh model %08h", what,
+                                           good_run, good));
+      domain_cfg[h].set_fault(chain, position, kinds[i], 1);
+      domain_configure(h);
+      lbist_run(h, fields, $sformatf("%s on chain %0d cell %0d", what, chain, position), signature, cycles);
+      if (signature === good_run)
+        fail($sformatf("%s: signature %08h unchanged by the fault", what, signature));
+      if (signature !== faulty)
+        fail($sformatf("%s: signature %08h, fresh model %08h", what, signature, faulty));
+      note($sformatf("%s on chain %0d cell %0d: signature %08h, without the fault %08h", what,
+                     chain, position, signature, good_run));
+      domain_cfg[h].clear_faults();
+      domain_configure(h);
+    end
+  end
+  lbist_wrap_up("faults");
+endtask
+
+// a slow-to-rise fault is caught with two capture pulses and missed with one
+task automatic test_lbist_delay_pulses();
+  localparam int unsigned HUB = 1;
+  int unsigned chain;
+  int unsigned position;
+  logic [31:0] good;
+  logic [31:0] faulty;
+  logic [31:0] unknown;
+  logic [31:0] signature;
+  longint cycles;
+  lbm_config_t two = run_fields(8, 20, 2, 1, 2, 1, 32'h7531_fdb9);
+  lbm_config_t one = run_fields(8, 20, 1, 1, 2, 1, 32'h7531_fdb9);
+  mem_setup();
+  domain_boot(HUB);
+  lbist_begin(HUB, 20, 31);
+  lbist_written[HUB] = reset_fields();
+  if (!find_fault(HUB, two, sbr_domain_pkg::FAULT_STR, 1, chain, position, good, faulty)) begin
+    fail("delay: no slow-to-rise cell found that two pulses catch");
+    return;
+  end
+  domain_cfg[HUB].set_fault(chain, position, sbr_domain_pkg::FAULT_STR, 1);
+  domain_configure(HUB);
+  note($sformatf("delay: slow-to-rise on chain %0d cell %0d", chain, position));
+  lbist_run(HUB, two, "delay fault, two pulses", signature, cycles);
+  if (signature === good) fail($sformatf("delay: two pulses missed the fault (%08h)", signature));
+  domain_cfg[HUB].clear_faults();
+  good = predict_signature(HUB, domain_cfg[HUB], one, unknown);
+  domain_cfg[HUB].set_fault(chain, position, sbr_domain_pkg::FAULT_STR, 1);
+  lbist_run(HUB, one, "delay fault, one pulse", signature, cycles);
+  if (signature !== good)
+    fail($sformatf("delay: one pulse gave %08h, the good signature with one pulse is %08h",
+                   signature, good));
+  lbist_wrap_up("delay pulses");
+endtask
+
+// every shift rate gives the same signature, and the run time grows with the rate as specified
+task automatic test_lbist_rates();
+  localparam int unsigned HUB = 1;
+  int unsigned rates[4] = '{1, 2, 4, 8};
+  logic [31:0] first;
+  longint base;
+  mem_setup();
+  domain_boot(HUB);
+  lbist_begin(HUB, 16, 41);
+  lbist_written[HUB] = reset_fields();
+  foreach (rates[i]) begin
+    lbm_config_t fields = run_fields(5, 16, 2, 1, 2, rates[i], 32'h0f0f_1234);
+    logic [31:0] signature;
+    longint cycles;
+    lbist_run(HUB, fields, $sformatf("rate %0d", rates[i]), signature, cycles);
+    if (i == 0) begin
+      first = signature;
+      base  = cycles;
+    end else begin
+      if (signature !== first)
+        fail($sformatf("rate %0d: signature %08h, at rate 1 %08h", rates[i], signature, first));
+      if (cycles - base != longint'(fields.patterns + 1) * (fields.length - 1) * (rates[i] - 1))
+        fail($sformatf("rate %0d: %0d cycles, %0d at rate 1", rates[i], cycles, base));
+    end
+    $display("lbist rate: hub %0d, P %0d, L %0d, R %0d: %0d cycles, formula %0d, signature %08h",
+             HUB, fields.patterns, fields.length, rates[i], cycles, run_time(fields), signature);
+  end
+  lbist_wrap_up("rates");
+endtask
+
+// LB1: a two-cycle path passes at interval 2 and fails at interval 1; a one-cycle path with a
+// delay fault is still caught at interval 2
+task automatic test_lbist_lb1();
+  localparam int unsigned HUB = 2;
+  lbm_config_t fast = run_fields(8, 20, 2, 1, 2, 1, 32'h5a5a_0f0f);
+  lbm_config_t slow = run_fields(8, 20, 2, 2, 2, 1, 32'h5a5a_0f0f);
+  logic [31:0] unknown;
+  logic [31:0] signature;
+  longint cycles;
+  int unsigned found = 0;
+  mem_setup();
+  domain_boot(HUB);
+  lbist_begin(HUB, 20, 51);
+  lbist_written[HUB] = reset_fields();
+
+  // a two-cycle path that interval 1 gets wrong
+  for (int k = 0; k < 32 && found == 0; k++) begin
+    int unsigned chain = (k * 11 + 2) % lbist_chains(HUB);
+    int unsigned position = (k * 3) % domain_cfg[HUB].get_length(chain);
+    logic [31:0] good = predict_signature(HUB, domain_cfg[HUB], fast, unknown);
+    logic [31:0] bad;
+    domain_cfg[HUB].set_slow_path(chain, position, 0);
+    bad = predict_signature(HUB, domain_cfg[HUB], fast, unknown);
+    if (bad != good && unknown == 0) found = 1;
+    else domain_cfg[HUB].clear_slow_path();
+  end
+  if (found == 0) begin
+    fail("lb1: no two-cycle path found that interval 1 gets wrong");
+    return;
+  end
+  domain_configure(HUB);
+  note($sformatf("lb1: two-cycle path into chain %0d cell %0d", domain_cfg[HUB].slow_chain,
+                 domain_cfg[HUB].slow_cell));
+
+  // interval 2 passes: the signature of a domain whose paths all settle in one cycle
+  begin
+    logic [31:0] good;
+    domain_cfg[HUB].has_slow_path = 1'b0;
+    good = predict_signature(HUB, domain_cfg[HUB], slow, unknown);
+    domain_cfg[HUB].has_slow_path = 1'b1;
+    lbist_run(HUB, slow, "lb1 interval 2", signature, cycles);
+    if (signature !== good)
+      fail($sformatf("lb1: interval 2 gave %08h, good signature %08h", signature, good));
+  end
+
+  // interval 1 fails
+  begin
+    logic [31:0] good;
+    domain_cfg[HUB].has_slow_path = 1'b0;
+    good = predict_signature(HUB, domain_cfg[HUB], fast, unknown);
+    domain_cfg[HUB].has_slow_path = 1'b1;
+    lbist_run(HUB, fast, "lb1 interval 1", signature, cycles);
+    if (signature === good)
+      fail($sformatf("lb1: interval 1 gave the good signature %08h", signature));
+  end
+
+  // a delay fault on a one-cycle path, caught at interval 2
+  begin
+    int unsigned chain;
+    int unsigned position;
+    logic [31:0] good;
+    logic [31:0] faulty;
+    if (!find_fault(HUB, slow, sbr_domain_pkg::FAULT_STR, 2, chain, position, good, faulty)) begin
+      fail("lb1: no slow-to-rise cell found that interval 2 catches");
+    end else begin
+      domain_cfg[HUB].set_fault(chain, position, sbr_domain_pkg::FAULT_STR, 2);
+      domain_configure(HUB);
+      lbist_run(HUB, slow, "lb1 delay fault at interval 2", signature, cycles);
+      if (signature === good)
+        fail($sformatf("lb1: delay fault on chain %0d cell %0d missed at interval 2", chain, position));
+    end
+  end
+  lbist_wrap_up("lb1");
+endtask
+
+// LB4: an unknown source above chain 31 of the 40-chain companion, masked through MASK_HI
+task automatic test_lbist_mask_hi();
+  localparam int unsigned HUB = 2;
+  localparam int unsigned CHAIN = 35;
+  lbm_config_t fields = run_fields(6, 16, 2, 1, 2, 1, 32'h3c3c_a5a5);
+  logic [31:0] signature;
+  logic [7:0] status;
+  longint cycles;
+  mem_setup();
+  domain_boot(HUB);
+  lbist_begin(HUB, 16, 61);
+  lbist_written[HUB] = reset_fields();
+  domain_cfg[HUB].set_fault(CHAIN, domain_cfg[HUB].get_length(CHAIN) / 2, sbr_domain_pkg::FAULT_X);
+  domain_configure(HUB);
+
+  // unmasked, the model declares the signature unknown and nothing is compared
+  lbist_set_fields(HUB, fields);
+  lbist_start(HUB, "lb4 unmasked");
+  wait_run_end(HUB, fields, "lb4 unmasked");
+  void'(check_schedule(HUB, fields, "lb4 unmasked"));
+  lbist_read(HUB, LBM_FIELD_SIGNATURE, signature, status);
+  expect_status(HUB, status, LBM_STATE_DONE, LBM_RESULT_OK, "lb4 unmasked");
+  if (lbist_ref[HUB].signature_unknown == 0)
+    fail("lb4: the model claims a known signature with an unknown source unmasked");
+  else
+    note($sformatf("lb4 unmasked: signature %08h read, model unknown in bits %08h, not compared",
+                   signature, lbist_ref[HUB].signature_unknown));
+
+  // masked through MASK_HI
+  fields.mask_hi = 32'(1) << (CHAIN - 32);
+  lbist_run(HUB, fields, "lb4 masked", signature, cycles);
+  note($sformatf("lb4 masked: signature %08h", signature));
+  lbist_wrap_up("lb4");
+endtask
+
+// STATUS and PATTERN_COUNT read during a run leave its signature alone
+task automatic test_lbist_status_run();
+  localparam int unsigned HUB = 2;
+  lbm_config_t fields = run_fields(1000, 24, 2, 1, 2, 8, 32'h1111_2222);
+  logic [31:0] predicted;
+  logic [31:0] unknown;
+  logic [31:0] signature;
+  logic [31:0] count;
+  logic [31:0] last_count = 0;
+  logic [7:0] status;
+  longint cycles;
+  mem_setup();
+  domain_boot(HUB);
+  lbist_begin(HUB, 24, 71);
+  lbist_written[HUB] = reset_fields();
+  predicted = predict_signature(HUB, domain_cfg[HUB], fields, unknown);
+  lbist_set_fields(HUB, fields);
+  lbist_start(HUB, "status run");
+  for (int k = 0; k < 3; k++) begin
+    lbist_status(HUB, status);
+    if (status_state(status) != LBM_STATE_BIST && status_state(status) != LBM_STATE_WINDOW)
+      fail($sformatf("status run: companion %s during the run",
+                     lbist_state_name(status_state(status))));
+    lbist_read(HUB, LBM_FIELD_PATTERN_COUNT, count, status);
+    note($sformatf("status run: PATTERN_COUNT %0d, %s", count, lbist_state_name(status_state(status))));
+    if (count < last_count || count > fields.patterns)
+      fail($sformatf("status run: PATTERN_COUNT %0d after %0d", count, last_count));
+    last_count = count;
+  end
+  if (last_count == 0 || last_count >= fields.patterns)
+    fail($sformatf("status run: the reads did not fall inside the run (count %0d)", last_count));
+  wait_run_end(HUB, fields, "status run");
+  cycles = check_schedule(HUB, fields, "status run");
+  if (cycles != run_time(fields))
+    fail($sformatf("status run: %0d cycles, specification %0d", cycles, run_time(fields)));
+  check_signature(HUB, "status run", signature);
+  if (signature !== predicted)
+    fail($sformatf("status run: signature %08h, undisturbed run of the model %08h", signature,
+                   predicted));
+  lbist_wrap_up("status run");
+endtask
+
+// STOP in mid-shift and in mid-window, then EXIT in mid-run
+task automatic stop_case(int unsigned h, lbm_config_t fields, int unsigned want_state, string what);
+  logic [CTL_BITS-1:0] captured;
+  logic [31:0] signature;
+  logic [31:0] count;
+  logic [7:0] status;
+  int unsigned shifts;
+  for (int attempt = 0; attempt < 6; attempt++) begin
+    lbist_set_fields(h, fields);
+    lbist_start(h, what);
+    ref_cycles(200 + 97 * attempt);
+    lbist_op(h, LBM_OP_STOP, LBM_FIELD_SIGNATURE, captured);
+    if (ctl_state_at_update[h] == want_state) break;
+    note($sformatf("%s: STOP met %s, again", what, lbist_state_name(ctl_state_at_update[h])));
+  end
+  if (ctl_state_at_update[h] != want_state) begin
+    fail($sformatf("%s: STOP never met %s", what, lbist_state_name(want_state)));
+    return;
+  end
+  shifts = run_shifts[h].size();
+  lbist_read(h, LBM_FIELD_PATTERN_COUNT, count, status);
+  expect_status(h, status, LBM_STATE_STOPPED, LBM_RESULT_OK, what);
+  if (run_shifts[h].size() != shifts || run_shifts[h][$] > ctl_update_cycle[h] - run_start[h])
+    fail($sformatf("%s: chain shifts after the STOP", what));
+  if (run_pulses[h].size() > 0 && run_pulses[h][$] > ctl_update_cycle[h] - run_start[h])
+    fail($sformatf("%s: capture pulse after the STOP", what));
+  if (lbist_test_mode[h] !== 1'b1) fail($sformatf("%s: test mode not held after STOP", what));
+  check_signature(h, what, signature);
+  note($sformatf("%s: STOP %0d cycles into the run, %0d chain shifts, PATTERN_COUNT %0d, signature %08h",
+                 what, ctl_update_cycle[h] - run_start[h], shifts, count, signature));
+endtask
+
+task automatic test_lbist_stop();
+  localparam int unsigned HUB = 1;
+  logic [CTL_BITS-1:0] captured;
+  logic [7:0] status;
+  mem_setup();
+  domain_boot(HUB);
+  lbist_begin(HUB, 48, 81);
+  lbist_written[HUB] = reset_fields();
+  // long shift groups, then long windows
+  stop_case(HUB, run_fields(400, 48, 2, 1, 1, 8, 32'h0000_beef), LBM_STATE_BIST, "stop mid-shift");
+  stop_case(HUB, run_fields(4000, 4, 4, 8, 7, 1, 32'h0000_feed), LBM_STATE_WINDOW,
+            "stop mid-window");
+  // EXIT in mid-run drops test mode and holds the domain in reset
+  lbist_set_fields(HUB, run_fields(400, 48, 2, 1, 1, 8, 32'h0000_face));
+  lbist_start(HUB, "exit");
+  ref_cycles(500);
+  lbist_exit(HUB, "exit in mid-run");
+  if (run_shifts[HUB].size() > 0 && run_shifts[HUB][$] > ctl_update_cycle[HUB] - run_start[HUB])
+    fail("exit: chain shifts after EXIT");
+  lbist_wrap_up("stop");
+endtask
+
+// refusals: starts and writes while asleep, while running, and START_SCAN past 4,096 bits
+task automatic test_lbist_refusals();
+  localparam int unsigned HUB = 2;
+  logic [CTL_BITS-1:0] captured;
+  logic [31:0] value;
+  logic [31:0] signature;
+  logic [7:0] status;
+  lbm_config_t fields = run_fields(1000, 24, 2, 1, 2, 8, 32'h4242_4242);
+  mem_setup();
+  lbist_begin(HUB, 24, 91);
+  lbist_written[HUB] = reset_fields();
+
+  // asleep
+  lbist_op(HUB, LBM_OP_START_BIST, LBM_FIELD_STATUS, captured);
+  lbist_status(HUB, status);
+  expect_status(HUB, status, LBM_STATE_IDLE, LBM_RESULT_NO_POWER, "START_BIST asleep");
+  lbist_op(HUB, LBM_OP_START_SCAN, LBM_FIELD_STATUS, captured);
+  lbist_status(HUB, status);
+  expect_status(HUB, status, LBM_STATE_IDLE, LBM_RESULT_NO_POWER, "START_SCAN asleep");
+  if (lbist_test_mode[HUB] !== 1'b0) fail("refusals: test mode after a start while asleep");
+  domain_boot(HUB);
+
+  // START_SCAN past the commit limit, then at it
+  lbist_write(HUB, LBM_FIELD_LENGTH, 4096 - 32 - LBM_DEPTH + 1, captured);
+  lbist_op(HUB, LBM_OP_START_SCAN, LBM_FIELD_STATUS, captured);
+  lbist_status(HUB, status);
+  expect_status(HUB, status, LBM_STATE_IDLE, LBM_RESULT_LENGTH, "START_SCAN with W + L + D 4,097");
+  lbist_write(HUB, LBM_FIELD_LENGTH, 4096, captured);
+  lbist_op(HUB, LBM_OP_START_SCAN, LBM_FIELD_STATUS, captured);
+  lbist_status(HUB, status);
+  expect_status(HUB, status, LBM_STATE_IDLE, LBM_RESULT_LENGTH, "START_SCAN with L 4,096");
+  lbist_write(HUB, LBM_FIELD_LENGTH, 4096 - 32 - LBM_DEPTH, captured);
+  lbist_op(HUB, LBM_OP_START_SCAN, LBM_FIELD_STATUS, captured);
+  lbist_status(HUB, status);
+  expect_status(HUB, status, LBM_STATE_SCAN, LBM_RESULT_OK, "START_SCAN with W + L + D 4,096");
+  lbist_op(HUB, LBM_OP_STOP, LBM_FIELD_STATUS, captured);
+  lbist_status(HUB, status);
+  expect_status(HUB, status, LBM_STATE_STOPPED, LBM_RESULT_OK, "STOP of compressed mode");
+  lbist_written[HUB].length = 4096 - 32 - LBM_DEPTH;
+
+  // while running
+  lbist_set_fields(HUB, fields);
+  lbist_start(HUB, "refusals");
+  lbist_op(HUB, LBM_OP_START_BIST, LBM_FIELD_STATUS, captured);
+  lbist_status(HUB, status);
+  expect_status(HUB, status, status_state(status) == LBM_STATE_WINDOW ? LBM_STATE_WINDOW :
+                LBM_STATE_BIST, LBM_RESULT_BUSY, "START_BIST while running");
+  lbist_write(HUB, LBM_FIELD_PATTERNS, 3, captured);
+  lbist_status(HUB, status);
+  expect_status(HUB, status, status_state(status) == LBM_STATE_WINDOW ? LBM_STATE_WINDOW :
+                LBM_STATE_BIST, LBM_RESULT_BUSY, "WRITE while running");
+  lbist_op(HUB, LBM_OP_START_SCAN, LBM_FIELD_PATTERNS, captured);
+  lbist_read(HUB, LBM_FIELD_PATTERNS, value, status);
+  expect_status(HUB, status, status_state(status) == LBM_STATE_WINDOW ? LBM_STATE_WINDOW :
+                LBM_STATE_BIST, LBM_RESULT_BUSY, "START_SCAN while running");
+  if (value !== fields.patterns) fail($sformatf("refusals: PATTERNS %0d after a refused write", value));
+  wait_run_end(HUB, fields, "refusals");
+  void'(check_schedule(HUB, fields, "refusals"));
+  check_signature(HUB, "refusals", signature);
+  lbist_wrap_up("refusals");
+endtask
+
+// power-off request and power-good drop, in mid-shift and in mid-window
+task automatic power_case(int unsigned h, bit by_good, bit in_window, string what);
+  lbm_config_t fields = run_fields(2000, 24, 4, 8, 7, 4, 32'h600d_0000 + 2 * by_good + in_window);
+  logic [31:0] signature;
+  logic [31:0] count;
+  logic [7:0] status;
+  longint fall;
+  int unsigned waited = 0;
+  domain_boot(h);
+  lbist_set_fields(h, fields);
+  lbist_start(h, what);
+  // a few patterns in, then the cycle the run is in the wanted part
+  while (run_pulses[h].size() < 8 && waited < 200_000) begin
+    @(posedge clk_ref);
+    waited++;
+  end
+  if (in_window) while (lbist_scan_en[h] !== 1'b0) @(posedge clk_ref);
+  else while (!(lbist_scan_en[h] === 1'b1 && run_shifts[h].size() % fields.length > 4)) @(posedge clk_ref);
+  if (by_good) drive_power(h, 1'b0);
+  else if (h == 1) power1.set_wake(1'b0);
+  else power2.set_wake(1'b0);
+  fall = lbist_now[h];
+  note($sformatf("%s: power input fell %0d cycles into the run, %s", what, fall - run_start[h],
+                 in_window ? "in a window" : "in a shift group"));
+  if (in_window ? lbist_scan_en[h] !== 1'b0 : lbist_scan_en[h] !== 1'b1)
+    fail($sformatf("%s: the power input fell outside the wanted part of the run", what));
+  ref_cycles(4 * ABORT_CYCLES_BOUND);
+  model_step(STEP_OFF, h);
+  check_mem_errors(h);
+  if (by_good) begin
+    if (h == 1) power1.set_wake(1'b0);
+    else power2.set_wake(1'b0);
+    ref_cycles(16);
+    drive_power(h, 1'b1);
+  end
+  lbist_read(h, LBM_FIELD_PATTERN_COUNT, count, status);
+  expect_status(h, status, LBM_STATE_ABORTED, LBM_RESULT_OK, what);
+  if (!domain_held(h)) fail($sformatf("%s: domain not held in reset after the abort", what));
+  lbist_read(h, LBM_FIELD_SIGNATURE, signature, status);
+  note($sformatf("%s: PATTERN_COUNT %0d and SIGNATURE %08h held", what, count, signature));
+endtask
+
+task automatic test_lbist_power_off();
+  localparam int unsigned HUB = 2;
+  mem_setup();
+  lbist_begin(HUB, 24, 101);
+  lbist_written[HUB] = reset_fields();
+  power_case(HUB, 1'b0, 1'b0, "power-off request in mid-shift");
+  power_case(HUB, 1'b0, 1'b1, "power-off request in mid-window");
+  power_case(HUB, 1'b1, 1'b0, "power good drop in mid-shift");
+  power_case(HUB, 1'b1, 1'b1, "power good drop in mid-window");
+  lbist_wrap_up("power-off");
+endtask
+
+// LB2: a reset of the hub with its companion in mid-run
+task automatic test_lbist_reset();
+  localparam int unsigned HUB = 2;
+  lbm_config_t fields = run_fields(200, 24, 2, 1, 2, 4, 32'h0ddb_a11);
+  logic [31:0] signature;
+  logic [31:0] value;
+  logic [7:0] status;
+  longint cycles;
+  bit ok;
+  mem_setup();
+  domain_boot(HUB);
+  lbist_begin(HUB, 24, 111);
+  lbist_written[HUB] = reset_fields();
+  lbist_set_fields(HUB, fields);
+  lbist_start(HUB, "reset");
+  while (run_shifts[HUB].size() < 3 * fields.length) @(posedge clk_ref);
+
+  reset_hub_begin(HUB);
+  repeat (NEIGHBOUR_RESET_CYCLES) hub_edge(HUB);
+  if (!domain_held(HUB)) fail("reset: domain not held in reset during the hub reset");
+  reset_hub_end(HUB);
+  mem_reset_view(HUB);
+  power_rerun_start(HUB);
+  predict_boot_step(HUB);
+  model_step(STEP_STARTED, HUB);
+  wait_links_after_reset(HUB, ok);
+  power_wait_ready(HUB, 3 * boot_bound(HUB), ok);
+  if (!ok) fail("reset: no memory ready after the reset");
+  else check_completed(HUB, "boot after a reset during logic bist");
+  if (!domain_held(HUB)) fail("reset: domain let out of reset before its next wake");
+  for (int c = 0; c < lbist_chains(HUB); c++) begin
+    if (domain2.get_chain(c) !== '0) begin
+      fail($sformatf("reset: chain %0d of the held domain holds %h", c, domain2.get_chain(c)));
+      break;
+    end
+  end
+
+  // the companion is back at its reset values
+  lbist_written[HUB] = reset_fields();
+  lbist_read(HUB, LBM_FIELD_PATTERNS, value, status);
+  expect_status(HUB, status, LBM_STATE_IDLE, LBM_RESULT_NONE, "after the reset");
+  if (value !== 32'd1) fail($sformatf("reset: PATTERNS %0d after the reset", value));
+
+  // the next wake releases the domain and a run from the start passes
+  domain_sleep(HUB);
+  domain_boot(HUB);
+  if (domain_held(HUB)) fail("reset: domain still held after its next wake");
+  lbist_run(HUB, fields, "run after the reset", signature, cycles);
+  lbist_wrap_up("reset");
+endtask
+
+// one run measured against the specification's run time
+task automatic test_lbist_run_time();
+  localparam int unsigned HUB = 2;
+  lbm_config_t fields = run_fields(20, 32, 2, 2, 3, 2, 32'hc0ff_ee11);
+  logic [31:0] signature;
+  longint cycles;
+  mem_setup();
+  domain_boot(HUB);
+  lbist_begin(HUB, 32, 121);
+  lbist_written[HUB] = reset_fields();
+  lbist_run(HUB, fields, "run time", signature, cycles);
+  $display("lbist run time: %0d chains, P %0d, L %0d, R %0d, N %0d, I %0d, S %0d: %0d cycles from the START_BIST update to DONE, specification %0d",
+           lbist_chains(HUB), fields.patterns, fields.length, fields.rate, fields.pulses,
+           fields.interval, fields.settle, cycles, run_time(fields));
+  lbist_wrap_up("run time");
 endtask
 
 // test selection, one process per test as for the shift tests
@@ -402,7 +1203,19 @@ bit lbist_finished = 1'b0;
 
 function automatic bit is_lbist_test(string name);
   case (name)
-    "lbist_fields": return 1'b1;
+    "lbist_fields",
+    "lbist_signature",
+    "lbist_faults",
+    "lbist_delay_pulses",
+    "lbist_rates",
+    "lbist_lb1",
+    "lbist_mask_hi",
+    "lbist_status_run",
+    "lbist_stop",
+    "lbist_refusals",
+    "lbist_power_off",
+    "lbist_reset",
+    "lbist_run_time": return 1'b1;
     default: return 1'b0;
   endcase
 endfunction
@@ -410,15 +1223,113 @@ endfunction
 task automatic run_lbist_test(string name, output bit found);
   found = is_lbist_test(name);
   if (!found) return;
+  for (int h = 0; h < NUM_HUBS; h++) lbist_written[h] = reset_fields();
   lbist_selected = name;
   lbist_started = 1'b1;
   while (!lbist_finished) @(lbist_finished);
+  for (int h = 0; h < NUM_HUBS; h++) check_mem_errors(h);
 endtask
 
 initial begin
   while (!lbist_started) @(lbist_started);
   if (lbist_selected == "lbist_fields") begin
     test_lbist_fields();
+    lbist_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!lbist_started) @(lbist_started);
+  if (lbist_selected == "lbist_signature") begin
+    test_lbist_signature();
+    lbist_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!lbist_started) @(lbist_started);
+  if (lbist_selected == "lbist_faults") begin
+    test_lbist_faults();
+    lbist_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!lbist_started) @(lbist_started);
+  if (lbist_selected == "lbist_delay_pulses") begin
+    test_lbist_delay_pulses();
+    lbist_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!lbist_started) @(lbist_started);
+  if (lbist_selected == "lbist_rates") begin
+    test_lbist_rates();
+    lbist_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!lbist_started) @(lbist_started);
+  if (lbist_selected == "lbist_lb1") begin
+    test_lbist_lb1();
+    lbist_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!lbist_started) @(lbist_started);
+  if (lbist_selected == "lbist_mask_hi") begin
+    test_lbist_mask_hi();
+    lbist_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!lbist_started) @(lbist_started);
+  if (lbist_selected == "lbist_status_run") begin
+    test_lbist_status_run();
+    lbist_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!lbist_started) @(lbist_started);
+  if (lbist_selected == "lbist_stop") begin
+    test_lbist_stop();
+    lbist_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!lbist_started) @(lbist_started);
+  if (lbist_selected == "lbist_refusals") begin
+    test_lbist_refusals();
+    lbist_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!lbist_started) @(lbist_started);
+  if (lbist_selected == "lbist_power_off") begin
+    test_lbist_power_off();
+    lbist_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!lbist_started) @(lbist_started);
+  if (lbist_selected == "lbist_reset") begin
+    test_lbist_reset();
+    lbist_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!lbist_started) @(lbist_started);
+  if (lbist_selected == "lbist_run_time") begin
+    test_lbist_run_time();
     lbist_finished = 1'b1;
   end
 end
