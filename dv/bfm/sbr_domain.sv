@@ -51,7 +51,10 @@ module sbr_domain
   logic last_scan_en;
   bit four_state;
 
+  bit configured = 0;
+
   function automatic void configure(sbr_domain_cfg cfg);
+    configured = 1;
     if (cfg.num_chains != NUM_CHAINS)
       $fatal(1, "%m: description has %0d chains, model %0d", cfg.num_chains, NUM_CHAINS);
     num_cells = cfg.num_cells;
@@ -146,14 +149,17 @@ module sbr_domain
     endcase
   endfunction
 
-  // start from random values, as flops do at power-up
+  // start from random values, as flops do at power-up; a testbench may configure the model
+  // before this block runs
   initial begin
     automatic sbr_domain_cfg cfg = new(NUM_CHAINS);
     automatic logic probe = 1'bx;
     four_state = $isunknown(probe);
-    for (int unsigned c = 0; c < NUM_CHAINS; c++) cfg.set_length(c, MAX_LENGTH);
-    cfg.draw_table(1);
-    configure(cfg);
+    if (!configured) begin
+      for (int unsigned c = 0; c < NUM_CHAINS; c++) cfg.set_length(c, MAX_LENGTH);
+      cfg.draw_table(1);
+      configure(cfg);
+    end
     for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
       for (int unsigned q = 0; q < MAX_LENGTH; q++) cells[c][q] = 1'($urandom);
       for (int unsigned h = 0; h < HISTORY; h++) history[h][c] = cells[c];

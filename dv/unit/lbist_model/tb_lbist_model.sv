@@ -4,14 +4,15 @@ module tb_lbist_model;
   import sbr_domain_pkg::*;
   import sbr_lbist_model_pkg::*;
 
-  localparam int unsigned NUM_CHAINS = 4;
+  localparam int unsigned NUM_CHAINS = 5;
   localparam int unsigned MAX_LENGTH = 16;
+  localparam int unsigned LENGTHS[NUM_CHAINS] = '{16, 13, 9, 5, 1};
 
-  logic clk = 0;
-  logic wake = 1;
-  logic test_mode = 0;
-  logic scan_en = 0;
-  logic clk_en = 0;
+  logic clk = 1'b0;
+  logic wake = 1'b1;
+  logic test_mode = 1'b0;
+  logic scan_en = 1'b0;
+  logic clk_en = 1'b0;
   logic [NUM_CHAINS-1:0] chain_si = '0;
   logic [NUM_CHAINS-1:0] chain_so;
 
@@ -30,15 +31,524 @@ module tb_lbist_model;
       .o_chain_so (chain_so)
   );
 
-  initial begin
-    automatic sbr_domain_cfg cfg = new(NUM_CHAINS);
-    lbm_lbist model;
-    for (int c = 0; c < NUM_CHAINS; c++) cfg.set_length(c, MAX_LENGTH - c);
-    cfg.draw_table(3);
+  // error reporting; the first error ends the test
+  string test_name = "unit_lbist_model";
+  bit reported = 0;
+  bit passed = 0;
+  int unsigned checks = 0;
+
+  function automatic void fail(string msg);
+    $display("%0t: %s", $time, msg);
+    if (!reported) $display("FAIL %s: %s", test_name, msg);
+    reported = 1;
+    $fatal(1, "%s", msg);
+  endfunction
+
+  final begin
+    if (!reported && !passed) $display("FAIL %s: stopped at %0t", test_name, $time);
+  end
+
+  sbr_domain_cfg cfg;
+  lbm_domain reference;
+  bit four_state;
+
+  // one hub cycle: the reference takes the inputs that stand before the edge, and the
+  // inputs of the next cycle change after it, as the companion's flops do
+  task automatic drive(bit next_test_mode, bit next_scan_en, bit next_clk_en,
+                       logic [NUM_CHAINS-1:0] next_si);
+    @(posedge clk);
+    reference.step(wake, test_mode, scan_en, clk_en, 64'(chain_si));
+    test_mode <= next_test_mode;
+    scan_en <= next_scan_en;
+    clk_en <= next_clk_en;
+    chain_si <= next_si;
+    #0.5;
+    compare_cells(reference, "");
+  endtask
+
+  task automatic idle(int unsigned cycles);
+    repeat (cycles) drive(test_mode, scan_en, 1'b0, $urandom);
+  endtask
+
+  function automatic void compare_cells(lbm_domain expected, string where);
+    for (int unsigned c = 0; c < NUM_CHAINS; c++)
+      for (int unsigned q = 0; q < cfg.get_length(c); q++) begin
+        logic seen = u_domain.get_cell(c, q);
+        if (!expected.cell_unknown(c, q)) begin
+          checks++;
+          if (seen !== expected.get_cell(c, q))
+            fail($sformatf("%s chain %0d cell %0d is %b, expected %b", where, c, q, seen,
+                           expected.get_cell(c, q)));
+        end
+      end
+  endfunction
+
+  function automatic void check_counters(lbm_domain expected);
+    if (u_domain.shift_count != expected.shift_count ||
+        u_domain.capture_count != expected.capture_count ||
+        u_domain.scan_en_changes_clocked != expected.scan_en_changes_clocked ||
+        u_domain.clk_en_outside_test != expected.clk_en_outside_test ||
+        u_domain.shifts_in_reset != expected.shifts_in_reset ||
+        u_domain.held_reset != expected.held_reset)
+      fail($sformatf("counters %0d %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d",
+                     u_domain.shift_count, u_domain.capture_count,
+                     u_domain.scan_en_changes_clocked, u_domain.clk_en_outside_test,
+                     u_domain.shifts_in_reset, u_domain.held_reset, expected.shift_count,
+                     expected.capture_count, expected.scan_en_changes_clocked,
+                     expected.clk_en_outside_test, expected.shifts_in_reset,
+                     expected.held_reset));
+  endfunction
+
+  function automatic void reconfigure();
     u_domain.configure(cfg);
-    model = new(NUM_CHAINS, cfg);
-    repeat (10) @(posedge clk);
-    $display("PASS");
+    reference.configure(cfg);
+  endfunction
+
+  // a full load of random data at one shift every `rate` cycles
+  task automatic load(int unsigned rate);
+    for (int unsigned k = 0; k < MAX_LENGTH; k++) begin
+      drive(1'b1, 1'b1, 1'b1, $urandom);
+      repeat (rate - 1) drive(1'b1, 1'b1, 1'b0, $urandom);
+    end
+  endtask
+
+  // a capture window as the specification draws it
+  task automatic window(int unsigned settle, int unsigned pulses, int unsigned interval);
+    drive(1'b1, 1'b0, 1'b0, $urandom);
+    repeat (settle) drive(1'b1, 1'b0, 1'b0, $urandom);
+    for (int unsigned k = 0; k < pulses; k++) begin
+      drive(1'b1, 1'b0, 1'b1, $urandom);
+      if (k + 1 < pulses) repeat (interval - 1) drive(1'b1, 1'b0, 1'b0, $urandom);
+    end
+    repeat (settle) drive(1'b1, 1'b0, 1'b0, $urandom);
+    drive(1'b1, 1'b1, 1'b0, $urandom);
+  endtask
+
+  // load a chosen pattern through the scan inputs, cell q of chain c from bits[c][q]
+  task automatic load_pattern(logic [MAX_LENGTH-1:0] bits[NUM_CHAINS]);
+    for (int unsigned k = 0; k < MAX_LENGTH; k++) begin
+      logic [NUM_CHAINS-1:0] si;
+      for (int unsigned c = 0; c < NUM_CHAINS; c++)
+        si[c] = (k + cfg.get_length(c) >= MAX_LENGTH) ? bits[c][MAX_LENGTH-1-k] : 1'b0;
+      drive(1'b1, 1'b1, 1'b1, si);
+    end
+  endtask
+
+  function automatic void expect_cell(int unsigned chain, int unsigned position, logic value,
+                                      string what);
+    checks++;
+    if (u_domain.get_cell(chain, position) !== value)
+      fail($sformatf("%s: chain %0d cell %0d is %b, expected %b", what, chain, position,
+                     u_domain.get_cell(chain, position), value));
+    if (reference.cell_unknown(chain, position) || reference.get_cell(chain, position) !== value)
+      fail($sformatf("%s: reference gives chain %0d cell %0d as %b (unknown %b), expected %b",
+                     what, chain, position, reference.get_cell(chain, position),
+                     reference.cell_unknown(chain, position), value));
+  endfunction
+
+  // random patterns, windows and rates against the reference
+  task automatic test_random();
+    cfg.draw_table(7);
+    reconfigure();
+    idle(3);
+    for (int unsigned pattern = 0; pattern < 60; pattern++) begin
+      int unsigned intervals[4] = '{1, 2, 4, 8};
+      load(1 << $urandom_range(0, 2));
+      window($urandom_range(0, 3), $urandom_range(1, 4), intervals[$urandom_range(0, 3)]);
+      if (pattern == 0) begin
+        for (int unsigned c = 0; c < NUM_CHAINS; c++)
+          for (int unsigned q = 0; q < cfg.get_length(c); q++)
+            if (reference.cell_unknown(c, q)) fail("reference left a cell unknown after a load");
+      end
+    end
+    check_counters(reference);
+  endtask
+
+  // chain 0 cell 0 inverts itself, chain 1 cell 0 buffers it: a rise or a fall at the launch
+  // pulse, seen by the capture pulse `interval` cycles later
+  function automatic void hand_table();
+    int unsigned source_chain[3] = '{0, 0, 0};
+    int unsigned source_position[3] = '{0, 0, 0};
+    cfg.set_function(0, 0, FUNC_INV, source_chain, source_position, 1);
+    cfg.set_function(1, 0, FUNC_BUF, source_chain, source_position, 1);
+    cfg.clear_slow_path();
+    cfg.clear_faults();
+  endfunction
+
+  task automatic launch_capture(logic start, int unsigned interval, int unsigned settle = 1);
+    logic [MAX_LENGTH-1:0] bits[NUM_CHAINS];
+    for (int unsigned c = 0; c < NUM_CHAINS; c++) bits[c] = $urandom;
+    bits[0][0] = start;
+    bits[1][0] = start;
+    load_pattern(bits);
+    window(settle, 2, interval);
+  endtask
+
+  // the launch toggles chain 0 cell 0, and the capture pulse gives chain 1 cell 0 the value
+  // that had settled: the new one after `interval` cycles or more, else the old
+  task automatic path_case(logic start, int unsigned interval, logic expected, string what);
+    launch_capture(start, interval);
+    expect_cell(0, 0, start, {what, " (source)"});
+    expect_cell(1, 0, expected, what);
+  endtask
+
+  task automatic test_paths();
+    hand_table();
+    reconfigure();
+    idle(2);
+    path_case(1'b0, 1, 1'b1, "one-cycle path, interval 1");
+    cfg.set_slow_path(1, 0, 0);
+    reconfigure();
+    path_case(1'b0, 1, 1'b0, "two-cycle path, interval 1");
+    path_case(1'b1, 1, 1'b1, "two-cycle path falling, interval 1");
+    path_case(1'b0, 2, 1'b1, "two-cycle path, interval 2");
+    path_case(1'b1, 4, 1'b0, "two-cycle path falling, interval 4");
+    cfg.clear_slow_path();
+    reconfigure();
+    for (int unsigned settle = 0; settle < 3; settle++) begin
+      launch_capture(1'b0, 1, settle);
+      expect_cell(1, 0, 1'b1, $sformatf("one-cycle path after %0d settle cycles", settle));
+    end
+    check_counters(reference);
+  endtask
+
+  task automatic test_faults();
+    hand_table();
+
+    // slow to rise, one extra cycle: caught at interval 1, missed at 2
+    cfg.set_fault(1, 0, FAULT_STR, 1);
+    reconfigure();
+    idle(2);
+    path_case(1'b0, 1, 1'b0, "slow to rise, interval 1");
+    path_case(1'b0, 2, 1'b1, "slow to rise, interval 2");
+    path_case(1'b1, 1, 1'b0, "slow to rise, falling");
+
+    // two extra cycles: still caught at interval 2
+    cfg.set_fault(1, 0, FAULT_STR, 2);
+    reconfigure();
+    path_case(1'b0, 2, 1'b0, "slow to rise by two, interval 2");
+    path_case(1'b0, 4, 1'b1, "slow to rise by two, interval 4");
+
+    cfg.set_fault(1, 0, FAULT_STF, 1);
+    reconfigure();
+    path_case(1'b1, 1, 1'b1, "slow to fall, interval 1");
+    path_case(1'b1, 2, 1'b0, "slow to fall, interval 2");
+    path_case(1'b0, 1, 1'b1, "slow to fall, rising");
+
+    // on the two-cycle path the delay adds to the path's own
+    cfg.set_fault(1, 0, FAULT_STR, 1);
+    cfg.set_slow_path(1, 0, 0);
+    reconfigure();
+    path_case(1'b0, 2, 1'b0, "slow to rise on the two-cycle path, interval 2");
+    path_case(1'b0, 4, 1'b1, "slow to rise on the two-cycle path, interval 4");
+    cfg.clear_slow_path();
+
+    cfg.set_fault(1, 0, FAULT_SA0);
+    reconfigure();
+    path_case(1'b0, 2, 1'b0, "stuck at 0");
+    cfg.set_fault(1, 0, FAULT_SA1);
+    reconfigure();
+    path_case(1'b1, 2, 1'b1, "stuck at 1");
+
+    // an unknown source: unknown in the reference, X in four states, and the cells it feeds
+    cfg.set_fault(1, 0, FAULT_X);
+    reconfigure();
+    launch_capture(1'b0, 1);
+    if (!reference.cell_unknown(1, 0)) fail("reference knows the value of an unknown source");
+    checks++;
+    if (four_state && u_domain.get_cell(1, 0) !== 1'bx)
+      fail($sformatf("unknown source captured %b in four states", u_domain.get_cell(1, 0)));
+    if (!four_state && $isunknown(u_domain.get_cell(1, 0)))
+      fail("unknown source captured X in two states");
+
+    // faults touch only the functional capture: a shift passes the value through
+    cfg.set_fault(0, 0, FAULT_SA1);
+    reconfigure();
+    begin
+      logic [MAX_LENGTH-1:0] bits[NUM_CHAINS];
+      for (int unsigned c = 0; c < NUM_CHAINS; c++) bits[c] = '0;
+      load_pattern(bits);
+      expect_cell(0, 0, 1'b0, "shift into a stuck-at cell");
+    end
+
+    // drawn table with faults of every kind on random cells
+    cfg.draw_table(11);
+    cfg.set_fault(0, 3, FAULT_SA0);
+    cfg.set_fault(1, 5, FAULT_SA1);
+    cfg.set_fault(2, 2, FAULT_STR, 1);
+    cfg.set_fault(3, 4, FAULT_STF, 2);
+    cfg.set_fault(0, 9, FAULT_X);
+    cfg.set_slow_path(2, 2, 0);
+    reconfigure();
+    for (int unsigned pattern = 0; pattern < 40; pattern++) begin
+      load(1);
+      window($urandom_range(0, 2), $urandom_range(1, 4), 1 << $urandom_range(0, 2));
+    end
+    check_counters(reference);
+  endtask
+
+  task automatic test_reset();
+    cfg.draw_table(5);
+    reconfigure();
+    idle(2);
+    load(1);
+    if (u_domain.held_reset) fail("held reset before any fall of test mode");
+
+    // test mode falls: the cells are held at zero until the next wake
+    drive(1'b0, 1'b0, 1'b0, '0);
+    drive(1'b0, 1'b0, 1'b0, '0);
+    if (!u_domain.held_reset) fail("no held reset after test mode fell");
+    for (int unsigned c = 0; c < NUM_CHAINS; c++)
+      for (int unsigned q = 0; q < cfg.get_length(c); q++) expect_cell(c, q, 1'b0, "held reset");
+
+    // test mode again, and a shift in held reset is counted and shifts nothing in
+    drive(1'b1, 1'b1, 1'b0, '0);
+    for (int unsigned k = 0; k < 4; k++) drive(1'b1, 1'b1, 1'b1, '1);
+    drive(1'b1, 1'b1, 1'b0, '0);
+    if (u_domain.shifts_in_reset != 4)
+      fail($sformatf("%0d shifts in held reset counted, expected 4", u_domain.shifts_in_reset));
+    expect_cell(0, 0, 1'b0, "shift in held reset");
+
+    // a clock enable outside test mode and a scan enable change under the clock are counted
+    drive(1'b0, 1'b0, 1'b0, '0);
+    drive(1'b0, 1'b0, 1'b1, '0);
+    drive(1'b0, 1'b1, 1'b1, '0);
+    drive(1'b0, 1'b0, 1'b0, '0);
+    if (u_domain.clk_en_outside_test != 2 || u_domain.scan_en_changes_clocked == 0)
+      fail($sformatf("%0d clock enables outside test mode, %0d scan enable changes",
+                     u_domain.clk_en_outside_test, u_domain.scan_en_changes_clocked));
+    check_counters(reference);
+
+    // the wake rises: the reset is released and a load works again
+    wake <= 1'b0;
+    idle(2);
+    if (!u_domain.held_reset) fail("held reset released by a fall of wake");
+    wake <= 1'b1;
+    idle(2);
+    if (u_domain.held_reset) fail("held reset kept after the wake rose");
+    load(1);
+    window(1, 2, 1);
+    check_counters(reference);
+    u_domain.clear_counters();
+    reference.clear_counters();
+    check_counters(reference);
+  endtask
+
+  // replay of the companion model's outputs into the domain module
+  lbm_lbist companion;
+  longint cycle = 0;
+  bit monitor_misr = 0;
+  logic [31:0] misr;
+  int unsigned misr_shifts;
+
+  task automatic replay(longint last);
+    while (cycle < last) begin
+      lbm_outputs_t out;
+      @(posedge clk);
+      if (monitor_misr && clk_en && scan_en) begin
+        if (misr_shifts >= companion.fields.length)
+          misr = lbm_misr_step(misr, lbm_fold(64'(chain_so), companion.masked()));
+        misr_shifts++;
+      end
+      cycle++;
+      if (!companion.trace.exists(cycle)) fail($sformatf("no model output for cycle %0d", cycle));
+      out = companion.trace[cycle];
+      companion.trace.delete(cycle);
+      wake <= out.awake;
+      test_mode <= out.test_mode;
+      scan_en <= out.scan_en;
+      clk_en <= out.clk_en;
+      chain_si <= out.chain_si[NUM_CHAINS-1:0];
+      #0.5;
+    end
+  endtask
+
+  function automatic void write_field(int unsigned field, logic [31:0] value);
+    int unsigned result;
+    result = companion.update(lbm_ctl_word(LBM_OP_WRITE, field, value), companion.now + 2);
+    if (result != LBM_RESULT_OK) fail($sformatf("write of field %0d refused: %0d", field, result));
+  endfunction
+
+  function automatic void check_schedule(longint started);
+    lbm_config_t f = companion.fields;
+    int unsigned index = 0;
+    longint c = 3;
+    if (companion.shift_cycles.size() != (f.patterns + 1) * f.length)
+      fail($sformatf("%0d shifts, expected %0d", companion.shift_cycles.size(),
+                     (f.patterns + 1) * f.length));
+    if (companion.pulse_cycles.size() != f.patterns * f.pulses)
+      fail($sformatf("%0d pulses, expected %0d", companion.pulse_cycles.size(),
+                     f.patterns * f.pulses));
+    for (int unsigned p = 0; p <= f.patterns; p++) begin
+      for (int unsigned k = 0; k < f.length; k++) begin
+        if (companion.shift_cycles[index] != c + k * f.rate)
+          fail($sformatf("shift %0d in cycle v + %0d, expected v + %0d", index,
+                         companion.shift_cycles[index], c + k * f.rate));
+        index++;
+      end
+      if (p < f.patterns) begin
+        longint a = c + (f.length - 1) * f.rate + 1;
+        for (int unsigned k = 0; k < f.pulses; k++)
+          if (companion.pulse_cycles[p*f.pulses+k] != a + 1 + f.settle + k * f.interval)
+            fail($sformatf("pulse %0d of window %0d misplaced", k, p));
+      end
+      c = c + (f.length - 1) * f.rate + 2 * f.settle + (f.pulses - 1) * f.interval + 5;
+    end
+    if (companion.state != LBM_STATE_DONE) fail("run not done at v + T");
+    if (companion.now - started != companion.run_cycles)
+      fail($sformatf("done at v + %0d, T is %0d", companion.now - started, companion.run_cycles));
+  endfunction
+
+  // no cell takes the given cell as a source, so an unknown value there stays in its chain
+  function automatic void isolate(int unsigned chain, int unsigned position);
+    int unsigned target = cfg.index(chain, position);
+    for (int unsigned c = 0; c < NUM_CHAINS; c++)
+      for (int unsigned q = 0; q < cfg.get_length(c); q++) begin
+        int unsigned y = cfg.index(c, q);
+        int unsigned source_chain[3];
+        int unsigned source_position[3];
+        bit uses = 0;
+        for (int unsigned k = 0; k < 3; k++) begin
+          int unsigned x = cfg.source_of(y, k);
+          if (k < cfg.sources[y] && x == target) begin
+            uses = 1;
+            x = y;
+          end
+          source_chain[k] = cfg.chain_of(x);
+          source_position[k] = x - cfg.offset[source_chain[k]];
+        end
+        if (uses) cfg.set_function(c, q, cfg.func[y], source_chain, source_position, cfg.sources[y]);
+      end
+  endfunction
+
+  // a logic BIST run planned by the model, replayed into the domain, the signature recomputed
+  // from the domain's own chain outputs
+  task automatic test_bist();
+    longint started;
+    cfg.draw_table(21);
+    cfg.set_fault(1, 4, FAULT_STR, 1);
+    cfg.set_fault(3, 0, FAULT_X);
+    cfg.set_slow_path(0, 7, 0);
+    isolate(3, 0);
+    reconfigure();
+    companion = new(NUM_CHAINS, cfg);
+    companion.start_trace();
+    companion.reset(2);
+    write_field(LBM_FIELD_LENGTH, MAX_LENGTH);
+    write_field(LBM_FIELD_PATTERNS, 6);
+    write_field(LBM_FIELD_PULSES, 2);
+    write_field(LBM_FIELD_SETTLE, 2);
+    write_field(LBM_FIELD_RATE, 2);
+    write_field(LBM_FIELD_SEED, 32'h1234_5679);
+    write_field(LBM_FIELD_MASK_LO, 32'h0000_0008);
+    started = companion.now + 1;
+    companion.run_bist(started);
+    check_schedule(started);
+    if (companion.signature_unknown != 0)
+      fail($sformatf("signature unknown in bits %h with the unknown chain masked",
+                     companion.signature_unknown));
+    misr = '0;
+    misr_shifts = 0;
+    monitor_misr = 1;
+    replay(companion.now);
+    monitor_misr = 0;
+    compare_cells(companion.domain, "after the run");
+    checks++;
+    if (misr !== companion.signature)
+      fail($sformatf("signature from the chain outputs %h, model %h", misr, companion.signature));
+
+    // the same run without the mask: the unknown chain makes the signature unknown
+    write_field(LBM_FIELD_MASK_LO, 32'h0);
+    started = companion.now + 2;
+    companion.run_bist(started);
+    if (companion.signature_unknown == 0) fail("signature known with the unknown chain unmasked");
+    replay(companion.now);
+    compare_cells(companion.domain, "after the unmasked run");
+
+    // EXIT holds the domain in reset
+    void'(companion.update(lbm_ctl_word(LBM_OP_EXIT, 0, 0), companion.now + 1));
+    companion.advance(companion.now + 3);
+    replay(companion.now);
+    if (!u_domain.held_reset || !companion.domain.held_reset) fail("no held reset after EXIT");
+    compare_cells(companion.domain, "after EXIT");
+  endtask
+
+  // compressed patterns planned by the model: the bank bits are recomputed from the domain's
+  // chain outputs at the chain shifts
+  task automatic test_scan();
+    int unsigned length;
+    int unsigned warmup;
+    cfg.draw_table(33);
+    cfg.set_fault(2, 1, FAULT_SA1);
+    reconfigure();
+    companion = new(NUM_CHAINS, cfg);
+    companion.start_trace();
+    companion.reset(2);
+    write_field(LBM_FIELD_LENGTH, MAX_LENGTH);
+    write_field(LBM_FIELD_WARMUP, 3);
+    write_field(LBM_FIELD_SETTLE, 1);
+    if (companion.update(lbm_ctl_word(LBM_OP_START_SCAN, 0, 0), companion.now + 1) !=
+        LBM_RESULT_OK)
+      fail("START_SCAN refused");
+    length = MAX_LENGTH + 3 + LBM_DEPTH;
+    warmup = 3;
+    for (int unsigned pattern = 0; pattern < 8; pattern++) begin
+      logic [LBM_MAX_BITS-1:0] bits;
+      logic [MAX_LENGTH+LBM_DEPTH-1:0] responses;
+      longint update_cycle = companion.now + length + 3 + $urandom_range(0, 3);
+      longint first_chain_shift = update_cycle - length + warmup + 2;
+      lbm_domain loaded;
+      for (int unsigned w = 0; w < LBM_MAX_BITS / 32; w++) bits[w*32+:32] = $urandom;
+      companion.data_commit(bits, length, 1'b1, update_cycle);
+      loaded = companion.loaded;
+      if (loaded == null) fail("no copy of the chains after the commit's shifts");
+
+      // the compacted output of every chain shift, from the domain module
+      replay(first_chain_shift);
+      for (int unsigned j = 0; j < MAX_LENGTH + LBM_DEPTH; j++) begin
+        if (!clk_en || !scan_en) fail($sformatf("no chain shift %0d in cycle %0d", j, cycle));
+        responses[j] = lbm_compact(64'(chain_so), companion.masked());
+        replay(cycle + 1);
+      end
+      compare_cells(loaded, "after the commit's shifts");
+      for (int unsigned j = 0; j < MAX_LENGTH; j++) begin
+        int unsigned k = warmup + LBM_DEPTH + j;
+        if (pattern > 0 && companion.bank_unknown[k])
+          fail($sformatf("bank bit %0d unknown in pattern %0d", k, pattern));
+        if (!companion.bank_unknown[k] && companion.bank[k] !== responses[j])
+          fail($sformatf("bank bit %0d of pattern %0d: model %b, chain outputs %b", k, pattern,
+                         companion.bank[k], responses[j]));
+        checks++;
+      end
+      replay(companion.now);
+      compare_cells(companion.domain, "after the window");
+      if (companion.length_error) fail("length error on a full-length commit");
+    end
+    if (companion.pattern_count != 8)
+      fail($sformatf("pattern count %0d after 8 patterns", companion.pattern_count));
+  endtask
+
+  initial begin
+    automatic logic probe = 1'bx;
+    four_state = $isunknown(probe);
+    void'($value$plusargs("test=%s", test_name));
+    cfg = new(NUM_CHAINS);
+    for (int unsigned c = 0; c < NUM_CHAINS; c++) cfg.set_length(c, LENGTHS[c]);
+    reference = new(cfg);
+    u_domain.configure(cfg);
+    case (test_name)
+      "unit_lbist_model_random": test_random();
+      "unit_lbist_model_paths": test_paths();
+      "unit_lbist_model_faults": test_faults();
+      "unit_lbist_model_reset": test_reset();
+      "unit_lbist_model_bist": test_bist();
+      "unit_lbist_model_scan": test_scan();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    passed = 1;
+    $display("%0d checks", checks);
+    $display("PASS %s", test_name);
     $finish;
   end
+
 endmodule
