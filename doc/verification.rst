@@ -520,6 +520,53 @@ Chain tests
    * - ``mem_first_cycle``
      - a reset with the wake request held through it, an APB read in the
        first cycle after it and the first packets during the new run
+   * - ``lbist_fields``
+     - the companions' control registers through packets: reset values of
+       every field, NO_POWER while the domain sleeps, legal and refused
+       values of every writable field, read-only and absent fields (MASK_HI
+       of the 32-chain companion), the unassigned ops, STOP and EXIT in IDLE
+   * - ``lbist_signature``
+     - a logic BIST run on each companion with no fault, its signature equal
+       to the model's, every chain shift and capture pulse on the
+       specification's schedule, DONE with PATTERN_COUNT equal to P, then EXIT
+   * - ``lbist_faults``
+     - a stuck-at and a slow-to-rise fault on each companion, each giving the
+       model's faulty signature, different from the good one
+   * - ``lbist_delay_pulses``
+     - a slow-to-rise fault caught with two capture pulses and missed with one
+   * - ``lbist_rates``
+     - shift rates 1, 2, 4 and 8 giving one signature, with run times on the
+       specification's formula, growing by (P + 1)(L - 1)(R - 1)
+   * - ``lbist_lb1``
+     - LB1: a two-cycle path that passes at interval 2 and fails at interval
+       1, and a delay fault on a one-cycle path caught at interval 2
+   * - ``lbist_mask_hi``
+     - LB4: an unknown source in chain 35 of the 40-chain companion. Unmasked,
+       the model marks the signature unknown and it is not compared. Masked
+       through MASK_HI, the signature equals the model's.
+   * - ``lbist_status_run``
+     - STATUS and PATTERN_COUNT read during a long run, which still ends with
+       the signature of an undisturbed run
+   * - ``lbist_stop``
+     - STOP in mid-shift and in mid-window (STOPPED, test mode held, no
+       further chain shift, the signature of the shifts up to the STOP), and
+       EXIT in mid-run with the domain held in reset
+   * - ``lbist_refusals``
+     - START_BIST and START_SCAN refused while the domain sleeps,
+       START_SCAN refused with W + L + D of 4,097 and with L of 4,096 and
+       taken at exactly 4,096, and START_BIST, WRITE and START_SCAN refused
+       while a run goes on
+   * - ``lbist_power_off``
+     - the power-off request and a power-good drop, each in mid-shift and in
+       mid-window, with every domain output low within 64 cycles, ABORTED,
+       and PATTERN_COUNT and SIGNATURE held
+   * - ``lbist_reset``
+     - LB2: hub 2 reset with its companion in mid-run, every companion output
+       low from the second reset cycle, the domain held in reset with its
+       cells cleared until its next wake, and a run from the start passing
+   * - ``lbist_run_time``
+     - one run of 20 patterns of 32 shifts at rate 2 measured from the
+       START_BIST update to DONE and printed beside the specification's T
 
 Gate level and equivalence
 --------------------------

@@ -60,6 +60,7 @@ sbr_domain_pkg::sbr_domain_cfg domain_cfg[NUM_HUBS];
 bit lbist_follow[NUM_HUBS] = '{default: 1'b0};
 longint lbist_now[NUM_HUBS] = '{default: 0};
 int unsigned lbist_reset_age[NUM_HUBS] = '{default: 0};
+int unsigned lbist_reset_age_before[NUM_HUBS] = '{default: 0};
 bit lbist_pin_error[NUM_HUBS] = '{default: 1'b0};
 
 // control register as the model predicts it, shifted along with the segment
@@ -102,8 +103,11 @@ endfunction
 function automatic void lbist_follow_start(int unsigned h, sbr_domain_pkg::sbr_domain_cfg cfg);
   domain_cfg[h] = cfg;
   lbist_ref[h] = new(lbist_chains(h), cfg);
-  lbist_ref[h].reset(lbist_now[h]);
+  // the model's time starts here rather than at cycle 0, so that it does not step through the
+  // whole bring-up
+  lbist_ref[h].now = lbist_now[h];
   lbist_ref[h].set_awake(domain_wake[h] === 1'b1, lbist_now[h]);
+  lbist_ref[h].reset(lbist_now[h]);
   wake_seen[h] = domain_wake[h] === 1'b1;
   ctl_shadow[h] = 'x;
   lbist_follow[h] = 1'b1;
@@ -150,6 +154,7 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
   longint t;
   lbist_now[h]++;
   t = lbist_now[h];
+  lbist_reset_age_before[h] = lbist_reset_age[h];
   lbist_reset_age[h] = (rst_n === 1'b1) ? 0 : lbist_reset_age[h] + 1;
 
   // outputs low from the second cycle of reset
@@ -224,17 +229,22 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
     dat_open[h] = 1'b0;
   end
 
-  // the pins in this cycle, except while a power abort may still be under way
-  if (lbist_ref[h].now < t) begin
-    lbist_ref[h].advance(t);
-    if (!(wake_fall_cycle[h] >= 0 && t <= wake_fall_cycle[h] + ABORT_CYCLES_BOUND + SYNC_STAGES))
-      lbist_compare_pins(h);
-  end
+  // the pins in this cycle, except while a power abort may still be under way and in the
+  // first cycle after reset, where every output still holds its reset value
+  if (lbist_ref[h].now < t) lbist_ref[h].advance(t);
+  if (lbist_ref[h].now == t && lbist_reset_age_before[h] == 0 &&
+      !(wake_fall_cycle[h] >= 0 && t <= wake_fall_cycle[h] + ABORT_CYCLES_BOUND + SYNC_STAGES))
+    lbist_compare_pins(h);
 
   // control register: capture from the model, shift, act at the update edge
   if (sel_ctl === 1'b1) begin
     if (seg_capture[h] === 1'b1) begin
       ctl_expected[h] = lbist_ref[h].capture(t);
+      // signature bits that depend on an unknown cell are not compared
+      if (lbist_ref[h].read_field == LBM_FIELD_SIGNATURE) begin
+        for (int k = 0; k < 32; k++)
+          if (lbist_ref[h].signature_unknown[k]) ctl_expected[h][k] = 1'bx;
+      end
       ctl_shadow[h] = ctl_expected[h];
     end
     if (seg_shift[h] === 1'b1) begin
@@ -585,82 +595,95 @@ endfunction
 
 // tests
 
+// one control word whose capture must show the value of the field named before and the
+// state and result the op before left
+task automatic ctl_expect(int unsigned h, int unsigned op, int unsigned field, logic [31:0] value,
+                          logic [31:0] expect_value, int unsigned expect_state,
+                          int unsigned expect_result, string what);
+  logic [CTL_BITS-1:0] captured;
+  lbist_ctl_checked(h, ctl_word(op, field, value), what, captured);
+  if (captured[31:0] !== expect_value)
+    fail($sformatf("%s: hub %0d companion captured %08h, expected %08h", what, h, captured[31:0],
+                   expect_value));
+  expect_status(h, captured[CTL_BITS-1:32], expect_state, expect_result, what);
+endtask
+
 // reset values, writes read back, refused values, absent and read-only fields, unassigned ops
 task automatic test_lbist_fields();
   logic [31:0] reset_value[16] = '{1, 1, 32, 2, 1, 1, 1, 32, 0, 0, 0, 0, 0, 0, 0, 0};
-  logic [31:0] value;
-  logic [7:0] status;
-  logic [CTL_BITS-1:0] captured;
   mem_setup();
   for (int h = FIRST_LBIST_HUB; h < NUM_HUBS; h++) lbist_begin(h, 16, h);
+
+  // asleep: reset values, and a write refused
   for (int h = FIRST_LBIST_HUB; h < NUM_HUBS && !failed; h++) begin
-    lbist_status(h, status);
-    expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_NONE, "after reset");
-    if (status[7] !== 1'b0) fail($sformatf("hub %0d companion length error flag set after reset", h));
-    for (int f = 0; f < 16; f++) begin
-      lbist_read(h, f, value, status);
-      if (value !== reset_value[f])
-        fail($sformatf("hub %0d companion field %0d reads %08h after reset, expected %08h", h, f,
-                       value, reset_value[f]));
-    end
-    lbist_write(h, LBM_FIELD_PATTERNS, 7, captured);
-    lbist_read(h, LBM_FIELD_PATTERNS, value, status);
-    expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_NO_POWER, "write while asleep");
-    if (value !== 32'd1) fail($sformatf("hub %0d companion PATTERNS %0d after a refused write", h, value));
+    ctl_expect(h, LBM_OP_NOP, 0, 0, reset_value[LBM_FIELD_SEED], LBM_STATE_IDLE, LBM_RESULT_NONE,
+               "first capture after reset");
+    for (int f = 1; f < 16; f++)
+      ctl_expect(h, LBM_OP_NOP, f, 0, reset_value[f - 1], LBM_STATE_IDLE, LBM_RESULT_NONE,
+                 $sformatf("reset value of field %0d", f - 1));
+    ctl_expect(h, LBM_OP_WRITE, LBM_FIELD_PATTERNS, 7, reset_value[15], LBM_STATE_IDLE,
+               LBM_RESULT_NONE, "reset value of field 15");
+    ctl_expect(h, LBM_OP_NOP, LBM_FIELD_PATTERNS, 0, 1, LBM_STATE_IDLE, LBM_RESULT_NO_POWER,
+               "write while asleep");
   end
   fork
     domain_boot(1);
     domain_boot(2);
   join
+
+  // legal and illegal values of every writable field
   for (int h = FIRST_LBIST_HUB; h < NUM_HUBS && !failed; h++) begin
     logic [31:0] legal[10] = '{32'hdead_beef, 65_535, 4096, 4, 8, 7, 8, 255, 32'h8000_0001,
                                32'h0000_0080};
     logic [31:0] illegal[10] = '{0, 0, 4097, 5, 3, 8, 5, 256, 0, 32'h0000_0100};
     int unsigned high_field = (lbist_chains(h) > 32) ? 10 : 9;
+    int unsigned last_result = LBM_RESULT_NO_POWER;
+    logic [31:0] last_value = 1;
     for (int f = 0; f < high_field; f++) begin
-      lbist_write(h, f, legal[f], captured);
-      lbist_read(h, f, value, status);
-      expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_OK, $sformatf("write field %0d", f));
-      if (value !== legal[f])
-        fail($sformatf("hub %0d companion field %0d reads %08h, written %08h", h, f, value,
-                       legal[f]));
+      ctl_expect(h, LBM_OP_WRITE, f, legal[f], last_value, LBM_STATE_IDLE, last_result,
+                 $sformatf("write of %08h to field %0d", legal[f], f));
+      last_value  = legal[f];
+      last_result = LBM_RESULT_OK;
       if (f == LBM_FIELD_MASK_LO) continue;
-      lbist_write(h, f, illegal[f], captured);
-      lbist_read(h, f, value, status);
-      expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_RANGE,
-                    $sformatf("write of %0d to field %0d", illegal[f], f));
-      if (value !== legal[f])
-        fail($sformatf("hub %0d companion field %0d reads %08h after a refused write", h, f, value));
+      ctl_expect(h, LBM_OP_WRITE, f, illegal[f], last_value, LBM_STATE_IDLE, last_result,
+                 $sformatf("write of %08h to field %0d", illegal[f], f));
+      last_result = LBM_RESULT_RANGE;
     end
-    // the other legal limits
-    lbist_write(h, LBM_FIELD_PATTERNS, 1, captured);
-    lbist_write(h, LBM_FIELD_LENGTH, 1, captured);
-    lbist_write(h, LBM_FIELD_SETTLE, 0, captured);
-    lbist_write(h, LBM_FIELD_WARMUP, 0, captured);
-    lbist_write(h, LBM_FIELD_PATTERNS, 32'h0001_0000, captured);
-    lbist_read(h, LBM_FIELD_WARMUP, value, status);
-    expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_RANGE, "PATTERNS of 65,536");
-    if (value !== 32'd0) fail($sformatf("hub %0d companion WARMUP %0d, written 0", h, value));
-    // read-only and absent fields
-    for (int f = high_field; f < 16; f++) begin
-      lbist_write(h, f, 32'h1, captured);
-      lbist_read(h, f, value, status);
-      expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_RANGE, $sformatf("write to field %0d", f));
-      if (value !== 32'h0) fail($sformatf("hub %0d companion field %0d reads %08h", h, f, value));
+    ctl_expect(h, LBM_OP_WRITE, LBM_FIELD_PATTERNS, 1, last_value, LBM_STATE_IDLE, last_result,
+               "the field written last");
+    ctl_expect(h, LBM_OP_WRITE, LBM_FIELD_LENGTH, 1, 1, LBM_STATE_IDLE, LBM_RESULT_OK,
+               "PATTERNS of 1");
+    ctl_expect(h, LBM_OP_WRITE, LBM_FIELD_SETTLE, 0, 1, LBM_STATE_IDLE, LBM_RESULT_OK,
+               "LENGTH of 1");
+    ctl_expect(h, LBM_OP_WRITE, LBM_FIELD_WARMUP, 0, 0, LBM_STATE_IDLE, LBM_RESULT_OK,
+               "SETTLE of 0");
+    ctl_expect(h, LBM_OP_WRITE, LBM_FIELD_PATTERNS, 32'h0001_0000, 0, LBM_STATE_IDLE,
+               LBM_RESULT_OK, "WARMUP of 0");
+    // read-only and absent fields, written and read back
+    begin
+      logic [31:0] previous = 1;
+      string what = "PATTERNS of 65,536";
+      for (int f = high_field; f < 16; f++) begin
+        ctl_expect(h, LBM_OP_WRITE, f, 1, previous, LBM_STATE_IDLE, LBM_RESULT_RANGE, what);
+        // STATUS holds the status byte in its low bits
+        previous = (f == LBM_FIELD_STATUS) ?
+            {24'h0, 1'b0, 4'(LBM_RESULT_RANGE), 3'(LBM_STATE_IDLE)} : 32'h0;
+        what = $sformatf("write to field %0d", f);
+      end
+      // unassigned ops, then STOP and EXIT outside a run
+      ctl_expect(h, 6, LBM_FIELD_STATUS, 0, previous, LBM_STATE_IDLE, LBM_RESULT_RANGE, what);
     end
-    // unassigned ops, then STOP and EXIT outside a run
-    for (int op = 6; op < 8; op++) begin
-      lbist_op(h, op, LBM_FIELD_STATUS, captured);
-      lbist_status(h, status);
-      expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_BAD_OP, $sformatf("op %0d", op));
-    end
-    lbist_op(h, LBM_OP_STOP, LBM_FIELD_STATUS, captured);
-    lbist_status(h, status);
-    expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_OK, "STOP in IDLE");
-    lbist_op(h, LBM_OP_NOP, LBM_FIELD_SEED, captured);
-    lbist_op(h, LBM_OP_EXIT, LBM_FIELD_SEED, captured);
-    lbist_status(h, status);
-    expect_status(h, status, LBM_STATE_IDLE, LBM_RESULT_OK, "EXIT in IDLE");
+    ctl_expect(h, 7, LBM_FIELD_STATUS, 0, {24'h0, 1'b0, 4'(LBM_RESULT_BAD_OP), 3'(LBM_STATE_IDLE)},
+               LBM_STATE_IDLE, LBM_RESULT_BAD_OP, "op 6");
+    ctl_expect(h, LBM_OP_STOP, LBM_FIELD_STATUS, 0,
+               {24'h0, 1'b0, 4'(LBM_RESULT_BAD_OP), 3'(LBM_STATE_IDLE)}, LBM_STATE_IDLE,
+               LBM_RESULT_BAD_OP, "op 7");
+    ctl_expect(h, LBM_OP_EXIT, LBM_FIELD_STATUS, 0,
+               {24'h0, 1'b0, 4'(LBM_RESULT_OK), 3'(LBM_STATE_IDLE)}, LBM_STATE_IDLE, LBM_RESULT_OK,
+               "STOP in IDLE");
+    ctl_expect(h, LBM_OP_NOP, LBM_FIELD_SEED, 0,
+               {24'h0, 1'b0, 4'(LBM_RESULT_OK), 3'(LBM_STATE_IDLE)}, LBM_STATE_IDLE, LBM_RESULT_OK,
+               "EXIT in IDLE");
     if (lbist_test_mode[h] !== 1'b0) fail($sformatf("hub %0d test mode after EXIT in IDLE", h));
   end
   lbist_wrap_up("fields");
@@ -880,6 +903,31 @@ task automatic test_lbist_lb1();
   lbist_wrap_up("lb1");
 endtask
 
+// cells outside the chain take none of its cells as a source, so that masking the chain keeps
+// an unknown value in it out of the signature
+function automatic void isolate_chain(sbr_domain_pkg::sbr_domain_cfg cfg, int unsigned chain);
+  for (int c = 0; c < cfg.num_chains; c++) begin
+    if (c == chain) continue;
+    for (int q = 0; q < cfg.get_length(c); q++) begin
+      int unsigned y = cfg.index(c, q);
+      int unsigned source_chain[3];
+      int unsigned source_position[3];
+      bit moved = 1'b0;
+      for (int k = 0; k < 3; k++) begin
+        int unsigned s = cfg.source_of(y, k);
+        source_chain[k] = cfg.chain_of(s);
+        source_position[k] = s - cfg.offset[source_chain[k]];
+        if (k < cfg.sources[y] && source_chain[k] == chain) begin
+          source_chain[k] = c;
+          source_position[k] = q;
+          moved = 1'b1;
+        end
+      end
+      if (moved) cfg.set_function(c, q, cfg.func[y], source_chain, source_position, cfg.sources[y]);
+    end
+  end
+endfunction
+
 // LB4: an unknown source above chain 31 of the 40-chain companion, masked through MASK_HI
 task automatic test_lbist_mask_hi();
   localparam int unsigned HUB = 2;
@@ -892,6 +940,7 @@ task automatic test_lbist_mask_hi();
   domain_boot(HUB);
   lbist_begin(HUB, 16, 61);
   lbist_written[HUB] = reset_fields();
+  isolate_chain(domain_cfg[HUB], CHAIN);
   domain_cfg[HUB].set_fault(CHAIN, domain_cfg[HUB].get_length(CHAIN) / 2, sbr_domain_pkg::FAULT_X);
   domain_configure(HUB);
 
