@@ -12,9 +12,10 @@ TOOL_SIMS := event:tools/sim_poppy.sh
 # mutants compile and run in one step on this simulator
 MUTANT_DRIVER := tools/sim_poppy.sh
 
-# structural checks of the elaborated design
+# structural checks of the elaborated design: build name, parameters, top and file list (the hub's
+# unless given)
 define elab_build
-	$(GATESYN) lint --top sbr_top --rules chip --no-latches --ours tools/macro_ports.sv --empty-blackboxes $(2) -f rtl/sbr_top.f > $(BUILD)/elab/$(1).log 2>&1 || { cat $(BUILD)/elab/$(1).log; exit 1; }
+	$(GATESYN) lint --top $(or $(3),sbr_top) --rules chip --no-latches --ours tools/macro_ports.sv --empty-blackboxes $(2) -f $(or $(4),rtl/sbr_top.f) > $(BUILD)/elab/$(1).log 2>&1 || { cat $(BUILD)/elab/$(1).log; exit 1; }
 	@echo "elab $(1): clean"
 endef
 
