@@ -1,5 +1,5 @@
 # gatesyn script: gatesyn tools/synth.tcl TOP OUT_DIR [NAME=VALUE ..]
-# reads rtl/sbr_top.f, syn/sbr_top.sdc and syn/sbr_top_synth.sdc from the current folder
+# reads rtl/sbr_top.f (or SYNTH_FILELIST), syn/sbr_top.sdc and syn/sbr_top_synth.sdc from the current folder
 
 if {[llength $argv] < 2} {
   puts stderr "usage: gatesyn tools/synth.tcl TOP OUT_DIR \[NAME=VALUE ..\]"
@@ -42,7 +42,11 @@ set_reset_inputs i_rst_n
 
 # file list
 set sources {}
-set list_file [open rtl/sbr_top.f]
+set list_path rtl/sbr_top.f
+if {[info exists env(SYNTH_FILELIST)] && $env(SYNTH_FILELIST) ne ""} {
+  set list_path $env(SYNTH_FILELIST)
+}
+set list_file [open $list_path]
 foreach line [split [read $list_file] "\n"] {
   regsub {(#|//).*$} $line {} line
   set line [string trim $line]

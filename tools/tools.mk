@@ -25,6 +25,13 @@ endef
 synth: tool-check
 	GATESYN=$(GATESYN) SYNTH_DIR=$(BUILD)/synth/sbr_top SYNTH_STAGES=$(BUILD)/synth/sbr_top/stages SYNTH_THREADS=$(JOBS) tools/synth.sh sbr_top
 
+# synthesis of the logic BIST companion at 32 chains with the hub's constraints; the report is
+# build/synth/sbr_lbist/report.txt
+.PHONY: synth-lbist
+
+synth-lbist: tool-check
+	GATESYN=$(GATESYN) SYNTH_DIR=$(BUILD)/synth/sbr_lbist SYNTH_FILELIST=rtl/sbr_lbist.f SYNTH_THREADS=$(JOBS) tools/synth.sh sbr_lbist
+
 # equivalence of a netlist of the default build with its RTL; make pnr runs pnr-eq on the routed netlist
 EQCHECK ?= eqcheck
 NETLIST ?= $(BUILD)/pnr/flow/results/asap7/sbr_top/base/6_final.v
