@@ -3,12 +3,24 @@
 BUILD ?= build
 JOBS ?= $(shell nproc)
 FILELIST := rtl/sbr_top.f
+LBIST_FILELIST := rtl/sbr_lbist.f
 
 # shipped builds: default, and the two other hub sizes of the chain test
 BUILDS := default small mid
 PARAMS_default :=
 PARAMS_small := -GHUB_ID=4\'d1 -GNUM_MEMS=2 -GADDR_W=9 -GNUM_SEGS=8
 PARAMS_mid := -GHUB_ID=4\'d3 -GNUM_MEMS=4 -GADDR_W=10 -GNUM_SEGS=64
+
+# logic BIST companion: 32 chains beside the default hub, 40 on the last hub of the chain test,
+# and both ends of its range
+LBIST_BUILDS := lbist32 lbist40 lbist1 lbist64
+PARAMS_lbist32 :=
+PARAMS_lbist40 := -GNUM_CHAINS=40
+PARAMS_lbist1 := -GNUM_CHAINS=1
+PARAMS_lbist64 := -GNUM_CHAINS=64
+
+build_top = $(if $(filter $(1),$(LBIST_BUILDS)),sbr_lbist,sbr_top)
+build_files = $(if $(filter $(1),$(LBIST_BUILDS)),$(LBIST_FILELIST),$(FILELIST))
 
 include tools/tools.mk
 -include dv/murphi/model.mk
@@ -21,20 +33,22 @@ all: lint test elab
 
 ci: lint test elab
 
-lint: $(foreach b,$(BUILDS),lint-$(b))
+lint: $(foreach b,$(BUILDS) $(LBIST_BUILDS),lint-$(b))
 
 lint-%:
-	verilator --lint-only -Wall rtl/lint.vlt -f $(FILELIST) --top-module sbr_top $(PARAMS_$*)
-	slang --quiet -Werror -f $(FILELIST) --top sbr_top $(subst -G,-G ,$(PARAMS_$*))
+	verilator --lint-only -Wall rtl/lint.vlt -f $(call build_files,$*) --top-module $(call build_top,$*) $(PARAMS_$*)
+	slang --quiet -Werror -f $(call build_files,$*) --top $(call build_top,$*) $(subst -G,-G ,$(PARAMS_$*))
 	@echo "lint $*: clean"
 
 test: tool-check
 	python3 dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test \
 	  --sim verilator:dv/sim/verilator.sh $(addprefix --sim ,$(TOOL_SIMS))
 
-elab: tool-check
+elab: $(foreach b,default $(LBIST_BUILDS),elab-$(b))
+
+elab-%: tool-check
 	@mkdir -p $(BUILD)/elab
-	$(call elab_build,default,)
+	$(call elab_build,$*,$(PARAMS_$*),$(call build_top,$*),$(call build_files,$*))
 
 clean:
 	rm -rf $(BUILD)

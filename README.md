@@ -78,10 +78,11 @@ SymbiYosys and the tools listed in `tools/README.rst`.
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the three shipped builds |
-| `make elab` | structural check of the default build: no latch, loop, undriven or multiply driven net |
+| `make lint` | Verilator `-Wall` and slang on the three shipped hub builds and on the logic BIST companion at 32, 40, 1 and 64 chains |
+| `make elab` | structural check of the default build and of the companion's four builds: no latch, loop, undriven or multiply driven net |
 | `make test` | the 181 entries of `dv/tests/cases/regression.list` in 263 runs: unit, link port and checker tests under both simulators, the 81 chain tests under the second simulator from a random start of the hubs, and 18 of them again from unknown values (see `doc/verification.rst`) |
 | `make synth` | synthesis of the default build at the slow ASAP7 corner, 2,083 ps |
+| `make synth-lbist` | synthesis of the logic BIST companion at 32 chains, with the same corner and clock |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test |
 | `make coverage` | line and branch coverage of `rtl/` over the regression in the open simulator (every chain test, from a random start), and the cover points of the test plan |
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
