@@ -51,6 +51,22 @@ package sbr_lbist_pkg;
     STATE_ABORTED = 3'd6
   } state_e;
 
+  // sequencer phase within a state; RESUME is the last cycle r of a capture window
+  typedef enum logic [2:0] {
+    PHASE_IDLE    = 3'd0,
+    PHASE_LOAD    = 3'd1,
+    PHASE_DRAIN   = 3'd2,
+    PHASE_FINISH  = 3'd3,
+    PHASE_SETTLE  = 3'd4,
+    PHASE_PULSE   = 3'd5,
+    PHASE_RECOVER = 3'd6,
+    PHASE_RESUME  = 3'd7
+  } seq_phase_e;
+
+  // widths of the sequencer's cycle counter and of its shift and pulse counter
+  localparam int unsigned TICK_W = 3;
+  localparam int unsigned SPAN_W = 12;
+
   // outcome of the last op other than NOP
   typedef enum logic [3:0] {
     RESULT_NONE     = 4'd0,
