@@ -33,7 +33,8 @@ module sbr_iae_cmd
     output logic                        o_rsp_bank,
     output logic      [ARG_CHUNK_W-1:0] o_rsp_chunk,
 
-    input logic i_pwr_good,
+    input logic                i_pwr_good,
+    input logic [NUM_SEGS-1:0] i_seg_busy,
 
     output logic                                o_stage_req,
     output logic                                o_stage_we,
@@ -261,6 +262,18 @@ module sbr_iae_cmd
 
   assign commit_covered_valid = (valid_r[commit_bank] & commit_cover) == commit_cover;
 
+  // busy bit of the named segment. Bits from NUM_SEGS up read as idle, so a
+  // segment out of range still gets BAD_ADDR.
+  localparam int unsigned SEG_SPACE = 2 ** ARG_SEG_W;
+
+  logic [SEG_SPACE-1:0] seg_busy_all;
+  logic commit_seg_busy;
+  logic commit_blocked;
+
+  assign seg_busy_all = SEG_SPACE'(i_seg_busy);
+  assign commit_seg_busy = seg_busy_all[commit_seg];
+  assign commit_blocked = i_commit_busy || commit_seg_busy;
+
   always_comb begin
     if ({1'b0, commit_seg} >= (ARG_SEG_W + 1)'(NUM_SEGS)) commit_code = RSP_BAD_ADDR;
     else if (commit_length == '0 || commit_length > MAX_SHIFT_LEN) commit_code = RSP_BAD_LEN;
@@ -271,12 +284,12 @@ module sbr_iae_cmd
 
   always_comb begin
     if (!seq_current) judge_code = seq_retry ? cached_code_r : RSP_SEQ_ERR;
-    else if (i_commit_busy) judge_code = RSP_BUSY;
+    else if (commit_blocked) judge_code = RSP_BUSY;
     else judge_code = commit_code;
   end
 
   assign commit_wait = i_read_pending[commit_bank];
-  assign commit_executed = state_r == ST_JUDGE && !commit_wait && seq_current && !i_commit_busy;
+  assign commit_executed = state_r == ST_JUDGE && !commit_wait && seq_current && !commit_blocked;
   assign commit_accept = commit_executed && commit_code == RSP_OK;
 
   // control
@@ -683,7 +696,8 @@ module sbr_iae_cmd
   ));
 
   // a commit starts only after an advance of the sequence, so never on a retry,
-  // and never beside a running commit
+  // never beside a running commit, and never on a segment that was busy when
+  // the commit was accepted
   assert_commit_start_advances :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit_start |-> $past(
       i_rst_n
@@ -694,6 +708,11 @@ module sbr_iae_cmd
   assert_commit_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_commit_start |-> !i_commit_busy && !i_commit_done && !i_commit_abort);
+
+  assert_commit_start_segment_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit_start |-> ($past(
+      seg_busy_all
+  ) & (SEG_SPACE'(1) << o_commit_seg)) == '0);
 
   assert_commit_start_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit_start |=> !o_commit_start);

@@ -41,7 +41,8 @@ module sbr_top
     output logic                      o_seg_shift,
     output logic                      o_seg_update,
     output logic                      o_seg_tdi,
-    input  logic [NUM_SEGS-1:0]       i_seg_tdo
+    input  logic [NUM_SEGS-1:0]       i_seg_tdo,
+    input  logic [NUM_SEGS-1:0]       i_seg_busy
 );
 
   // upstream port streams
@@ -293,6 +294,7 @@ module sbr_top
       .o_rsp_bank         (rsp_bank),
       .o_rsp_chunk        (rsp_chunk),
       .i_pwr_good         (pwr_good),
+      .i_seg_busy         (i_seg_busy),
       .o_stage_req        (cmd_stage_req),
       .o_stage_we         (cmd_stage_we),
       .o_stage_bank       (cmd_stage_bank),
