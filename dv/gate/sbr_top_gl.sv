@@ -42,7 +42,8 @@ module sbr_top_gl #(
     output logic                      o_seg_shift,
     output logic                      o_seg_update,
     output logic                      o_seg_tdi,
-    input  logic [NUM_SEGS-1:0]       i_seg_tdo
+    input  logic [NUM_SEGS-1:0]       i_seg_tdo,
+    input  logic [NUM_SEGS-1:0]       i_seg_busy
 );
 
   // Outputs reach the testbench 50 ps after the clock edge. The netlist has no
@@ -116,7 +117,8 @@ module sbr_top_gl #(
       .o_seg_shift  (seg_shift),
       .o_seg_update (seg_update),
       .o_seg_tdi    (seg_tdi),
-      .i_seg_tdo    (i_seg_tdo)
+      .i_seg_tdo    (i_seg_tdo),
+      .i_seg_busy   (i_seg_busy)
   );
 
   assign #OUT_DELAY o_up_tx       = up_tx;

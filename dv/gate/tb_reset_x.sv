@@ -33,6 +33,7 @@ module tb_reset_x;
   logic                          seg_tdi;
   logic        [NUM_MEMS*32-1:0] tb_rdata = '0;
   logic        [   NUM_SEGS-1:0] seg_tdo = '0;
+  logic        [   NUM_SEGS-1:0] seg_busy = '0;
 
   int unsigned                   reset_cycles;
   int unsigned                   errors = 0;
@@ -73,7 +74,8 @@ module tb_reset_x;
       .o_seg_shift  (seg_shift),
       .o_seg_update (seg_update),
       .o_seg_tdi    (seg_tdi),
-      .i_seg_tdo    (seg_tdo)
+      .i_seg_tdo    (seg_tdo),
+      .i_seg_busy   (seg_busy)
   );
 
   function automatic void check_known(string when);

@@ -231,6 +231,9 @@ module tb_chain;
   logic [HUB0_SEGS-1:0] seg_tdo0;
   logic [HUB1_SEGS-1:0] seg_tdo1;
   logic [HUB2_SEGS-1:0] seg_tdo2;
+  logic [HUB0_SEGS-1:0] seg_busy0;
+  logic [HUB1_SEGS-1:0] seg_busy1;
+  logic [HUB2_SEGS-1:0] seg_busy2;
 
   assign any_tb_sel  = {|tb_sel2, |tb_sel1, |tb_sel0};
   assign any_seg_sel = {|seg_sel2, |seg_sel1, |seg_sel0};
@@ -278,7 +281,8 @@ module tb_chain;
       .o_seg_shift(seg_shift[0]),
       .o_seg_update(seg_update[0]),
       .o_seg_tdi(seg_tdi[0]),
-      .i_seg_tdo(seg_tdo0)
+      .i_seg_tdo(seg_tdo0),
+      .i_seg_busy(seg_busy0)
   );
 
   // a gate-level run puts the netlist in place of hub 1
@@ -326,7 +330,8 @@ module tb_chain;
       .o_seg_shift(seg_shift[1]),
       .o_seg_update(seg_update[1]),
       .o_seg_tdi(seg_tdi[1]),
-      .i_seg_tdo(seg_tdo1)
+      .i_seg_tdo(seg_tdo1),
+      .i_seg_busy(seg_busy1)
   );
 
   sbr_top #(
@@ -370,7 +375,8 @@ module tb_chain;
       .o_seg_shift(seg_shift[2]),
       .o_seg_update(seg_update[2]),
       .o_seg_tdi(seg_tdi[2]),
-      .i_seg_tdo(seg_tdo2)
+      .i_seg_tdo(seg_tdo2),
+      .i_seg_busy(seg_busy2)
   );
 
   // segments behind each hub
@@ -426,6 +432,11 @@ module tb_chain;
       .i_tdi(seg_tdi[2]),
       .o_tdo(seg_tdo2)
   );
+
+  // segment busy inputs, low while no segment has a controller
+  assign seg_busy0 = '0;
+  assign seg_busy1 = '0;
+  assign seg_busy2 = '0;
 
   // unrolled, these loops copy a 4,096-bit mask into the C++ once per segment
   initial begin

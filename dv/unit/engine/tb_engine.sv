@@ -137,6 +137,7 @@ module tb_engine
   logic seg_update;
   logic seg_tdi;
   logic [NUM_SEGS-1:0] seg_tdo;
+  logic [NUM_SEGS-1:0] seg_busy;
 
   sbr_iae_cmd #(
       .NUM_SEGS(NUM_SEGS)
@@ -167,6 +168,7 @@ module tb_engine
       .o_rsp_bank        (rsp_bank),
       .o_rsp_chunk       (rsp_chunk),
       .i_pwr_good        (pwr_good),
+      .i_seg_busy        (seg_busy),
       .o_stage_req       (cmd_stage_req),
       .o_stage_we        (cmd_stage_we),
       .o_stage_bank      (cmd_stage_bank),
@@ -2337,6 +2339,7 @@ module tb_engine
     cmd_valid = 0;
     cmd_no_route = 0;
     pwr_good = 1;
+    seg_busy = '0;
     stop = 0;
     for (int seg = 0; seg < NUM_SEGS; seg++) begin
       for (int w = 0; w < SEG_LEN / 32; w++) begin
