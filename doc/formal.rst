@@ -248,7 +248,7 @@ The checker bound into ``tb_memctl`` checks running only once the march engine h
 Command engine and bad packets
 ------------------------------
 
-``fv_iae_cmd`` holds ``sbr_iae_cmd`` with the staging store and its behavioural RAMs, the commit engine and the register file, sized at one instance, one segment, ``ADDR_W`` of 2 and one column bit. The RAM depth and the bank sizes are fixed by the package. The flit input is driven as the router delivers it. Outside a packet only a header or a lone bad end is taken, a packet takes at most 8 payload flits, and it ends good only with exactly the payload count of its header, which is at most 8. A bad end may be taken at any point of a packet, so a packet cut in its header, one cut in its payload and a stomped trailer are all included. Flit values, the no-route flag, the response queue's ready signals, the read-pending flags, the response builder's capture reads, power good, the stop, the segment data, the APB side and every hardware input of the register file are free, and resets come at free times. The response builder is left out, and its request is observed at the engine's output.
+``fv_iae_cmd`` holds ``sbr_iae_cmd`` with the staging store and its behavioural RAMs, the commit engine and the register file, sized at one instance, one segment, ``ADDR_W`` of 2 and one column bit. The RAM depth and the bank sizes are fixed by the package. The flit input is driven as the router delivers it. Outside a packet only a header or a lone bad end is taken, a packet takes at most 8 payload flits, and it ends good only with exactly the payload count of its header, which is at most 8. A bad end may be taken at any point of a packet, so a packet cut in its header, one cut in its payload and a stomped trailer are all included. Flit values, the no-route flag, the response queue's ready signals, the read-pending flags, the response builder's capture reads, power good, the stop, the segment data and busy bits, the APB side and every hardware input of the register file are free, and resets come at free times. The response builder is left out, and its request is observed at the engine's output.
 
 A good packet is executed from the cycle after its end up to the next flit taken. Every other cycle after reset lies inside a packet, after a bad end or in an idle hub, and nothing may happen in it. The state before a packet is taken in the cycle its header is taken and compared in the cycle after a bad end.
 
@@ -269,12 +269,16 @@ A good packet is executed from the cycle after its end up to the next flit taken
      - after a bad end every stored register field equals its value at the header unless the APB side, an interrupt event or a record load wrote the register file in between
    * - ``a_own_write``, ``a_own_commit``, ``a_own_landing``, ``a_own_copy``
      - the write data and commit length of a good packet come from its own payload, landing word k carries its payload flit k, and its copy reads only landing words written since its header, so nothing a bad packet leaves in the engine is used later
+   * - ``a_busy_no_start``
+     - no commit starts when the named segment's busy bit was high in the cycle the commit was accepted
+   * - ``a_busy_seq_kept``, ``a_busy_flags_kept``, ``a_busy_no_start_after``
+     - a commit refused because its segment is busy leaves the sequence state and the bank flags as they were and starts nothing
 
 The ``a_own`` properties rely on the payload count of a good packet, which the receiver takes from the header (interface specification, section "Packets"). Helper assertions check the same state cycle by cycle (``h_seq_kept``, ``h_flags_kept``, ``h_regs_kept``), hold the engine in its receive state wherever nothing may happen (``h_recv``) and tie the framing to the engine's in-packet bit (``h_open``). They name the engine's internal registers and its receive state code. The RAM contents reach no property and drop out of the model before PDR runs.
 
-The cover points reach a lone bad end, a cut after the header and inside the payload, a stomped write with the current sequence number, a stomped load with all eight landing words written for a chunk that is not valid, a stomped commit the engine would accept, a stomped capture read that would answer OK, a commit done or abort inside a packet, and a register write executed after a bad packet.
+The cover points reach a lone bad end, a cut after the header and inside the payload, a stomped write with the current sequence number, a stomped load with all eight landing words written for a chunk that is not valid, a stomped commit the engine would accept, a stomped capture read that would answer OK, a commit done or abort inside a packet, a register write executed after a bad packet, and a commit refused for a busy segment that would otherwise be accepted.
 
-The harness was run against copies of the engine with one line changed, and PDR found each change within 5 steps: a register write issued as its payload flit is taken (``a_no_access``, ``a_own_write``), the flags of a load applied at its bad end (``a_bad_flags``, ``h_flags_kept``) and the landing index cleared at a good end and not at the header (``a_own_landing``). The same three copies fail ``sva_engine`` in simulation, each on an assertion of the checker.
+The harness was run against copies of the engine with one line changed, and PDR found each change within 5 steps: a register write issued as its payload flit is taken (``a_no_access``, ``a_own_write``), the flags of a load applied at its bad end (``a_bad_flags``, ``h_flags_kept``) and the landing index cleared at a good end and not at the header (``a_own_landing``). The same three copies fail ``sva_engine`` in simulation, each on an assertion of the checker. Two more copies change the segment busy input, one that executes a commit whose segment is busy and one that reads the busy bit a cycle after the decision, and both fail ``a_busy_seq_kept`` at step 5.
 
 The checker bound into the engine of ``tb_engine`` holds every property but the helpers and ``a_bad_regs``. The register file's part of ``a_bad_regs`` is checked by ``a_regs_kept`` in the checker bound into ``sbr_regs``: in the cycle after one with no packet or APB access, no interrupt event and no record load, no stored field has changed and no clear or start pulse is given. With ``a_no_access`` this gives ``a_bad_regs``. The testbench ends one random packet in 15 bad, half of them cut short, and its bad packet test sends writes, commits and capture reads with the current sequence number as lone bad ends, cut after the header and stomped, and loads cut after 0, 3 and 7 payload flits and stomped. These go against loaded chunks, a captured bank, a commit that ends during them and a commit stopped during them.
 

@@ -14,6 +14,7 @@ module fv_iae_cmd
     input logic                                    rsp_ready,
     input logic                                    rsp_word_ready,
     input logic                                    pwr_good,
+    input logic           [    NUM_SEGS-1:0]       seg_busy,
     input logic           [   NUM_BANKS-1:0]       read_pending,
     input logic                                    resp_req,
     input logic                                    resp_bank,
@@ -136,6 +137,7 @@ module fv_iae_cmd
       .o_rsp_bank         (rsp_bank),
       .o_rsp_chunk        (rsp_chunk),
       .i_pwr_good         (pwr_good),
+      .i_seg_busy         (seg_busy),
       .o_stage_req        (stage_req),
       .o_stage_we         (stage_we),
       .o_stage_bank       (stage_bank),
@@ -499,6 +501,38 @@ module fv_iae_cmd
     end
   end
 
+  // a commit refused for a busy segment starts nothing and changes no state
+  localparam logic [2:0] STATE_JUDGE = 3'd5;
+
+  localparam int unsigned SEG_SPACE = 2 ** ARG_SEG_W;
+
+  logic [SEG_SPACE-1:0] seg_busy_padded;
+  logic                 segment_busy;
+  logic                 busy_refusal;
+  logic                 busy_refusal_q = 1'b0;
+  logic                 segment_busy_q = 1'b0;
+
+  assign seg_busy_padded = SEG_SPACE'(seg_busy);
+  assign segment_busy = seg_busy_padded[commit_seg];
+  assign busy_refusal = u_cmd.state_r == STATE_JUDGE && !read_pending[commit_bank]
+      && u_cmd.seq_current && !commit_busy && segment_busy;
+
+  always_ff @(posedge i_clk) begin
+    busy_refusal_q <= rst_n && busy_refusal;
+    segment_busy_q <= segment_busy;
+  end
+
+  always_comb begin
+    if (rst_n && !first_r) begin
+      a_busy_no_start : assert (!commit_start || !segment_busy_q);
+    end
+    if (busy_refusal_q) begin
+      a_busy_seq_kept : assert (seq_now == seq_q);
+      a_busy_flags_kept : assert (flags_now == flags_q);
+      a_busy_no_start_after : assert (!commit_start);
+    end
+  end
+
   // the engine sits in its receive state whenever nothing may happen
   localparam logic [2:0] STATE_RECV = 3'd0;
 
@@ -550,6 +584,7 @@ module fv_iae_cmd
           && header_r.length == '0 && !commit_busy && u_cmd.capture_code == RSP_OK);
       c_event_in_packet : cover (open_r && (commit_done || commit_abort));
       c_write_after_bad : cover (pkt_req && pkt_write && had_bad_r);
+      c_busy_refusal : cover (busy_refusal && u_cmd.commit_code == RSP_OK);
     end
   end
 

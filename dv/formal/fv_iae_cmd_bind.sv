@@ -22,5 +22,9 @@ bind sbr_iae_cmd fv_iae_cmd_sva u_fv_sva (
     .cached_code_r      (cached_code_r),
     .valid_r            (valid_r),
     .captured_r         (captured_r),
-    .aborted_r          (aborted_r)
+    .aborted_r          (aborted_r),
+    .i_commit_busy      (i_commit_busy),
+    .judging            (state_r == ST_JUDGE && !commit_wait),
+    .seq_current        (seq_current),
+    .segment_busy       (seg_busy_all[commit_seg])
 );

@@ -24,7 +24,11 @@ module fv_iae_cmd_sva
     input rsp_code_e                                         cached_code_r,
     input logic      [   NUM_BANKS-1:0][CHUNKS_PER_BANK-1:0] valid_r,
     input logic      [   NUM_BANKS-1:0]                      captured_r,
-    input logic      [   NUM_BANKS-1:0]                      aborted_r
+    input logic      [   NUM_BANKS-1:0]                      aborted_r,
+    input logic                                              i_commit_busy,
+    input logic                                              judging,
+    input logic                                              seq_current,
+    input logic                                              segment_busy
 );
 
   localparam int unsigned BODY_W = $clog2(MAX_PAYLOAD + 1);
@@ -168,6 +172,27 @@ module fv_iae_cmd_sva
 
   a_own_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) copy_read |-> landed_r[landing_word]);
+
+  // a commit refused for a busy segment starts nothing and changes no state
+  logic busy_refusal;
+
+  assign busy_refusal = judging && seq_current && !i_commit_busy && segment_busy;
+
+  a_busy_no_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit_start |-> !$past(segment_busy));
+
+  a_busy_seq_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_refusal |=> seq_now == $past(
+      seq_now
+  ));
+
+  a_busy_flags_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_refusal |=> flags_now == $past(
+      flags_next
+  ));
+
+  a_busy_no_start_after :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_refusal |=> !o_commit_start);
 
   c_bad_in_payload :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) bad_end && open_r && payload_r);
