@@ -206,7 +206,10 @@ Testbenches
        resets inside a load, a copy and a commit, and bad packets of every
        command, lone, cut after the header or in the payload and stomped,
        against loaded and captured banks and a commit that ends or is stopped
-       during them.
+       during them. Commits to a segment whose busy input is high, in the
+       order of the commit checks and with retries across the busy bit, a bit
+       that rises under a running commit or changes in every cycle, and a
+       stand-in segment controller that holds its bit high after each update.
    * - ``tb_shift``
      - ``sbr_stage`` and ``sbr_iae_shift``
      - Own segment models and an independent model of the bank bits. Commit

@@ -710,6 +710,8 @@ module tb_engine
   typedef struct {
     bit busy_seen;
     bit idle_seen;
+    bit [NUM_SEGS-1:0] segment_high_seen;
+    bit [NUM_SEGS-1:0] segment_low_seen;
   } judge_t;
 
   // banks as the specification describes them; unknown words are not compared
@@ -735,6 +737,7 @@ module tb_engine
   int unsigned updates_checked = 0;
   int unsigned commits_ok = 0;
   int unsigned busy_answers = 0;
+  int unsigned segment_busy_answers = 0;
 
   // aborts seen on the segment side, applied to the bank flags in command order
   typedef struct {
@@ -810,6 +813,28 @@ module tb_engine
     end
   end
 
+  // A stand-in for a segment controller on COMPANION_SEG. Its busy bit rises in
+  // the cycle after the segment's update pulse and holds for companion_hold
+  // cycles, and a capture or shift of the segment in that time is an error.
+  localparam int unsigned COMPANION_SEG = 2;
+
+  int unsigned companion_hold = 0;
+  int unsigned companion_left = 0;
+  logic [NUM_SEGS-1:0] seg_busy_set;
+  logic [NUM_SEGS-1:0] seg_busy_companion;
+
+  always @(posedge clk) begin
+    if (rst_n && companion_left != 0 && seg_sel[COMPANION_SEG] && (seg_capture || seg_shift))
+      fail("segment shifted while its controller was busy");
+    if (!rst_n) companion_left <= 0;
+    else if (companion_hold != 0 && seg_sel[COMPANION_SEG] && seg_update)
+      companion_left <= companion_hold;
+    else if (companion_left != 0) companion_left <= companion_left - 1;
+  end
+
+  assign seg_busy_companion = NUM_SEGS'(companion_left != 0) << COMPANION_SEG;
+  assign seg_busy = seg_busy_set | seg_busy_companion;
+
   // segment state when a commit starts, before the engine touches it
   always @(posedge clk) begin
     start_t st;
@@ -844,11 +869,13 @@ module tb_engine
     end else begin
       if (cmd_valid && cmd_ready && cmd_flit.kind == KIND_END_GOOD) begin
         judge_open = 1;
-        judge_now = '{busy_seen: 0, idle_seen: 0};
+        judge_now = '{busy_seen: 0, idle_seen: 0, segment_high_seen: '0, segment_low_seen: '0};
       end
       if (judge_open) begin
         if (commit_busy) judge_now.busy_seen = 1;
         else judge_now.idle_seen = 1;
+        judge_now.segment_high_seen |= seg_busy;
+        judge_now.segment_low_seen |= ~seg_busy;
       end
       if (req_valid && req_ready) begin
         judge_q.push_back(judge_now);
@@ -907,6 +934,13 @@ module tb_engine
     m_captured[bank] = 1;
   endfunction
 
+  // a segment out of range gets BAD_ADDR whatever the busy bits, and a bit that
+  // changed inside the window may have been read either way
+  function automatic bit segment_refused(judge_t judge, int unsigned seg);
+    if (seg >= NUM_SEGS || !judge.segment_high_seen[seg]) return 0;
+    return !judge.segment_low_seen[seg] || got_code == RSP_BUSY;
+  endfunction
+
   function automatic void predict_shift(command_t c, ref response_t r);
     bit bank = c.hdr.arg[ARG_BANK_BIT];
     int unsigned chunk = c.hdr.arg[ARG_CHUNK_W-1:0];
@@ -952,6 +986,9 @@ module tb_engine
           // the engine may end in the cycles between the packet end and the judgement
           if (judge.busy_seen && (!judge.idle_seen || got_code == RSP_BUSY)) begin
             r.hdr.code = RSP_BUSY;
+          end else if (segment_refused(judge, c.hdr.arg[ARG_SEG_W-1:0])) begin
+            r.hdr.code = RSP_BUSY;
+            segment_busy_answers++;
           end else begin
             code = commit_check(c);
             r.hdr.code = code;
@@ -1168,6 +1205,20 @@ module tb_engine
   // sequencer stops at random, a one-cycle pulse as the sequencer gives it
   always @(negedge clk) begin
     if (stop_noise) stop = rst_n && $urandom_range(999) < 3;
+  end
+
+  // segment busy bits, a new quarter of the segments every few hundred cycles,
+  // and one segment whose bit is drawn again in every cycle
+  localparam int unsigned FLICKER_SEG = 4;
+
+  bit segment_noise = 0;
+  bit segment_flicker = 0;
+
+  always @(negedge clk) begin
+    if (segment_noise && $urandom_range(255) == 0) begin
+      for (int seg = 0; seg < NUM_SEGS; seg++) seg_busy_set[seg] = $urandom_range(3) == 0;
+    end
+    if (segment_flicker) seg_busy_set[FLICKER_SEG] = 1'($urandom);
   end
 
   // hardware inputs
@@ -2188,6 +2239,232 @@ module tb_engine
     expect_last(RSP_OK);
   endtask
 
+  // a commit with a given sequence number, for retries across a busy bit
+  task automatic commit_seq(bit bank, int unsigned seg, int unsigned length, bit capture,
+                            seq_t seq);
+    cmd(OP_SHIFT_COMMIT, 1, seq, commit_arg(bank, seg, capture),
+        {$urandom_range(16'hffff), 3'b000, 13'(length)});
+  endtask
+
+  function automatic seq_t seq_after(seq_t seq);
+    return (seq == 8'd255) ? 8'd1 : seq + 8'd1;
+  endfunction
+
+  task automatic wait_commit_start();
+    int unsigned n = 0;
+    while (!commit_start && n < 5000) begin
+      @(negedge clk);
+      n++;
+    end
+    if (n >= 5000) fail("no commit start");
+  endtask
+
+  // segment busy inputs: the named segment's bit refuses a commit with BUSY and
+  // changes nothing, other bits do not matter, and the bit counts only when the
+  // commit is accepted
+  task automatic test_segment_busy();
+    seq_t s;
+    int unsigned seen_starts;
+    int unsigned seen_updates;
+    int unsigned seen_aborts;
+    int unsigned refused = 0;
+    int unsigned taken = 0;
+    pwr_good <= 1'b1;
+    commit_idle();
+    load_chunks(0, 2);
+
+    // named segment busy
+    @(negedge clk);
+    seg_busy_set = '0;
+    seg_busy_set[3] = 1'b1;
+    s = seq_expected;
+    seen_starts = starts;
+    commit_seq(0, 3, 300, 1, s);
+    drain();
+    expect_last(RSP_BUSY);
+    if (seq_expected !== s) fail("a commit to a busy segment advanced the sequence");
+    if (starts != seen_starts || commit_busy) fail("a commit to a busy segment started");
+
+    // busy comes before the length, power and readiness checks
+    commit_seq(0, 3, 0, 0, s);
+    drain();
+    expect_last(RSP_BUSY);
+    commit_seq(0, 3, MAX_SHIFT_BITS + 1, 0, s);
+    drain();
+    expect_last(RSP_BUSY);
+    commit_seq(0, 3, 600, 0, s);
+    drain();
+    expect_last(RSP_BUSY);
+    pwr_good <= 1'b0;
+    commit_seq(0, 3, 300, 0, s);
+    drain();
+    expect_last(RSP_BUSY);
+    pwr_good <= 1'b1;
+    if (seq_expected !== s) fail("a commit to a busy segment advanced the sequence");
+
+    // and after the segment range, which is executed
+    @(negedge clk);
+    seg_busy_set = '1;
+    commit_seq(0, NUM_SEGS, 300, 0, s);
+    drain();
+    expect_last(RSP_BAD_ADDR);
+    if (seq_expected !== seq_after(s)) fail("BAD_ADDR beside busy bits left the sequence");
+    s = seq_expected;
+    commit_seq(0, (1 << ARG_SEG_W) - 1, 300, 0, s);
+    drain();
+    expect_last(RSP_BAD_ADDR);
+    if (seq_expected !== seq_after(s)) fail("BAD_ADDR beside busy bits left the sequence");
+
+    // every other segment busy; the refused commits left the bank valid
+    @(negedge clk);
+    seg_busy_set[3] = 1'b0;
+    s = seq_expected;
+    seen_starts = starts;
+    seen_updates = updates_checked;
+    commit_seq(0, 3, 300, 1, s);
+    drain();
+    expect_last(RSP_OK);
+    if (seq_expected !== seq_after(s)) fail("an accepted commit left the sequence");
+    commit_idle();
+    drain();
+    if (starts != seen_starts + 1 || updates_checked != seen_updates + 1)
+      fail("the commit beside other busy segments did not run exactly once");
+
+    // a refusal keeps the captured flag and the valid bits of its bank
+    @(negedge clk);
+    seg_busy_set = '0;
+    seg_busy_set[3] = 1'b1;
+    commit_seq(0, 3, 300, 1, seq_expected);
+    drain();
+    expect_last(RSP_BUSY);
+    shift_read(0, 1);
+    drain();
+    expect_last(RSP_OK);
+
+    // refused twice, then taken with the same number once the bit falls; a later
+    // retry gets the cached answer even with the bit high again
+    load_chunks(1, 1);
+    @(negedge clk);
+    seg_busy_set = '0;
+    seg_busy_set[5] = 1'b1;
+    s = seq_expected;
+    seen_starts = starts;
+    seen_updates = updates_checked;
+    commit_seq(1, 5, 100, 1, s);
+    drain();
+    expect_last(RSP_BUSY);
+    commit_seq(1, 5, 100, 1, s);
+    drain();
+    expect_last(RSP_BUSY);
+    if (seq_expected !== s) fail("a commit to a busy segment advanced the sequence");
+    @(negedge clk);
+    seg_busy_set[5] = 1'b0;
+    commit_seq(1, 5, 100, 1, s);
+    drain();
+    expect_last(RSP_OK);
+    if (seq_expected !== seq_after(s)) fail("the retry after the bit fell left the sequence");
+    @(negedge clk);
+    seg_busy_set[5] = 1'b1;
+    commit_seq(1, 5, 100, 1, s);
+    drain();
+    expect_last(RSP_OK);
+    commit_idle();
+    drain();
+    if (seq_expected !== seq_after(s)) fail("a cached retry advanced the sequence");
+    if (starts != seen_starts + 1) fail("the retried commit did not run exactly once");
+    if (updates_checked != seen_updates + 1) fail("the retried commit did not update exactly once");
+    shift_read(1, 0);
+    drain();
+    expect_last(RSP_OK);
+
+    // the bit rises in the cycle after the commit is accepted
+    load_chunks(0, 1);
+    @(negedge clk);
+    seg_busy_set = '0;
+    seen_starts = starts;
+    seen_updates = updates_checked;
+    seen_aborts = aborts;
+    commit_seq(0, 9, 200, 1, seq_expected);
+    wait_commit_start();
+    seg_busy_set[9] = 1'b1;
+    drain();
+    expect_last(RSP_OK);
+    commit_idle();
+    drain();
+    if (aborts != seen_aborts) fail("a busy bit rising under a running commit stopped it");
+    if (starts != seen_starts + 1 || updates_checked != seen_updates + 1)
+      fail("a busy bit rising under a running commit disturbed it");
+    shift_read(0, 0);
+    drain();
+    expect_last(RSP_OK);
+
+    // a bit that changes in every cycle counts only in the cycle of the decision
+    segment_flicker = 1;
+    for (int n = 0; n < 24; n++) begin
+      load_chunks(1, 1);
+      shift_commit(1, FLICKER_SEG, 40, n[0]);
+      drain();
+      if (last_response.hdr.code == RSP_BUSY) refused++;
+      else if (last_response.hdr.code == RSP_OK) taken++;
+      else fail($sformatf("commit to a flickering segment answered %0d", last_response.hdr.code));
+      commit_idle();
+    end
+    segment_flicker = 0;
+    if (refused == 0 || taken == 0)
+      fail($sformatf("flickering segment: %0d refused, %0d taken", refused, taken));
+
+    // busy bit and running commit engine together
+    load_chunks(1, 1);
+    @(negedge clk);
+    seg_busy_set = '0;
+    commit_seq(1, 6, 256, 0, seq_expected);
+    wait_commit_start();
+    seg_busy_set[7] = 1'b1;
+    s = seq_expected;
+    commit_seq(0, 7, 32, 0, s);
+    drain();
+    expect_last(RSP_BUSY);
+    if (seq_expected !== s) fail("a commit beside a running one advanced the sequence");
+    commit_idle();
+    @(negedge clk);
+    seg_busy_set = '0;
+  endtask
+
+  // a second commit to the controller's segment arriving at each cycle around the
+  // first one's update pulse: BUSY, or run whole once the controller is idle
+  task automatic test_segment_busy_window();
+    int unsigned shifts;
+    int unsigned refused = 0;
+    int unsigned taken = 0;
+    pwr_good <= 1'b1;
+    companion_hold = 6;
+    for (int delay = 0; delay < 16; delay++) begin
+      commit_idle();
+      load_chunks(0, 1);
+      load_chunks(1, 1);
+      while (companion_left != 0) @(negedge clk);
+      shift_commit(0, COMPANION_SEG, 64, 1);
+      shifts = 0;
+      while (shifts < 56) begin
+        @(negedge clk);
+        if (seg_shift && seg_sel[COMPANION_SEG]) shifts++;
+      end
+      repeat (delay) @(negedge clk);
+      commit_seq(1, COMPANION_SEG, 64, 1, seq_expected);
+      drain();
+      if (trace) $display("delay %0d: code %0d", delay, last_response.hdr.code);
+      if (last_response.hdr.code == RSP_BUSY) refused++;
+      else if (last_response.hdr.code == RSP_OK) taken++;
+      else fail($sformatf("second commit answered %0d", last_response.hdr.code));
+    end
+    commit_idle();
+    drain();
+    companion_hold = 0;
+    if (refused == 0 || taken == 0)
+      fail($sformatf("second commits: %0d refused, %0d taken", refused, taken));
+    $display("second commits around the update: %0d refused, %0d taken", refused, taken);
+  endtask
+
   // cut is -2 for a lone bad end, -1 for a stomped trailer, or the payload flits sent
   task automatic send_bad(command_t c, int cut);
     c.end_bad = 1;
@@ -2296,8 +2573,11 @@ module tb_engine
 
   task automatic test_random();
     command_t c;
+    int unsigned seen_segment_busy = segment_busy_answers;
     hw_noise = 1;
     stop_noise = 1;
+    segment_noise = 1;
+    companion_hold = 8;
     stop_traffic = 0;
     fork
       apb_background();
@@ -2323,10 +2603,16 @@ module tb_engine
     join
     hw_noise = 0;
     stop_noise = 0;
+    segment_noise = 0;
+    companion_hold = 0;
     @(negedge clk);
     stop = 1'b0;
+    seg_busy_set = '0;
     hw_idle();
     drain();
+    if (segment_busy_answers < seen_segment_busy + 5)
+      fail($sformatf("only %0d commits refused for a busy segment in the random test",
+                     segment_busy_answers - seen_segment_busy));
   endtask
 
 
@@ -2339,7 +2625,7 @@ module tb_engine
     cmd_valid = 0;
     cmd_no_route = 0;
     pwr_good = 1;
-    seg_busy = '0;
+    seg_busy_set = '0;
     stop = 0;
     for (int seg = 0; seg < NUM_SEGS; seg++) begin
       for (int w = 0; w < SEG_LEN / 32; w++) begin
@@ -2402,6 +2688,10 @@ module tb_engine
     test_shift_corners();
     progress("bad packets");
     test_bad_packets();
+    progress("segment busy");
+    test_segment_busy();
+    progress("segment busy window");
+    test_segment_busy_window();
 
     progress("random");
     test_random();
@@ -2420,6 +2710,7 @@ module tb_engine
              dropped, apb_grants, collisions, w1c_event_hits);
     $display("commits %0d, aborted %0d, segment updates checked %0d, BUSY answers %0d", commits_ok,
              aborts, updates_checked, busy_answers);
+    $display("BUSY answers for a busy segment %0d", segment_busy_answers);
     for (int i = 0; i < 16; i++)
     if (code_count[i] != 0) $display("  code %0d: %0d", i, code_count[i]);
     $display("PASS tb_engine");
