@@ -12,9 +12,10 @@ TOOL_SIMS := event:tools/sim_poppy.sh
 # mutants compile and run in one step on this simulator
 MUTANT_DRIVER := tools/sim_poppy.sh
 
-# structural checks of the elaborated design
+# structural checks of the elaborated design: build name, parameters, top and file list (the hub's
+# unless given)
 define elab_build
-	$(GATESYN) lint --top sbr_top --rules chip --no-latches --ours tools/macro_ports.sv --empty-blackboxes $(2) -f rtl/sbr_top.f > $(BUILD)/elab/$(1).log 2>&1 || { cat $(BUILD)/elab/$(1).log; exit 1; }
+	$(GATESYN) lint --top $(or $(3),sbr_top) --rules chip --no-latches --ours tools/macro_ports.sv --empty-blackboxes $(2) -f $(or $(4),rtl/sbr_top.f) > $(BUILD)/elab/$(1).log 2>&1 || { cat $(BUILD)/elab/$(1).log; exit 1; }
 	@echo "elab $(1): clean"
 endef
 
@@ -23,6 +24,13 @@ endef
 
 synth: tool-check
 	GATESYN=$(GATESYN) SYNTH_DIR=$(BUILD)/synth/sbr_top SYNTH_STAGES=$(BUILD)/synth/sbr_top/stages SYNTH_THREADS=$(JOBS) tools/synth.sh sbr_top
+
+# synthesis of the logic BIST companion at 32 chains with the hub's constraints; the report is
+# build/synth/sbr_lbist/report.txt
+.PHONY: synth-lbist
+
+synth-lbist: tool-check
+	GATESYN=$(GATESYN) SYNTH_DIR=$(BUILD)/synth/sbr_lbist SYNTH_FILELIST=rtl/sbr_lbist.f SYNTH_THREADS=$(JOBS) tools/synth.sh sbr_lbist
 
 # equivalence of a netlist of the default build with its RTL; make pnr runs pnr-eq on the routed netlist
 EQCHECK ?= eqcheck
