@@ -557,10 +557,10 @@ module tb_chain;
       .o_tdo(bank_tdo2)
   );
 
-  // segment busy inputs, low while no segment has a controller
+  // segment busy inputs, low but for the companions' data segments
   assign seg_busy0 = '0;
-  assign seg_busy1 = '0;
-  assign seg_busy2 = '0;
+  assign seg_busy1 = lbist_seg_busy1;
+  assign seg_busy2 = lbist_seg_busy2;
 
   // unrolled, these loops copy a 4,096-bit mask into the C++ once per segment
   initial begin

@@ -71,12 +71,22 @@ longint ctl_update_cycle[NUM_HUBS];
 int unsigned ctl_result[NUM_HUBS];
 int unsigned ctl_state_at_update[NUM_HUBS];
 int unsigned ctl_updates[NUM_HUBS] = '{default: 0};
+longint pins_compared[NUM_HUBS] = '{default: 0};
+longint bits_compared[NUM_HUBS] = '{default: 0};
 
 // power inputs as the companion's synchronizers pass them on
 bit wake_seen[NUM_HUBS] = '{default: 1'b0};
 longint wake_change_cycle[NUM_HUBS];
 bit wake_change_pending[NUM_HUBS] = '{default: 1'b0};
 longint wake_fall_cycle[NUM_HUBS] = '{default: -1};
+bit abort_open[NUM_HUBS] = '{default: 1'b0};
+
+// The specification does not say whether the generator takes the steps it had already begun for
+// chain shifts that a STOP, EXIT or power abort cancels, so the chain inputs are not compared
+// from such a stop until a start loads the generator again.
+bit generator_open[NUM_HUBS] = '{default: 1'b0};
+longint generator_known_from[NUM_HUBS] = '{default: -1};
+longint abort_latency[NUM_HUBS] = '{default: -1};
 
 // data commits, taken by the model at their update pulse
 bit dat_open[NUM_HUBS] = '{default: 1'b0};
@@ -124,6 +134,11 @@ function automatic void lbist_compare_pins(int unsigned h);
   lbm_lbist m = lbist_ref[h];
   logic [63:0] width_mask = (lbist_chains(h) == 64) ? '1 : (64'(1) << lbist_chains(h)) - 1;
   logic [63:0] si = lbist_chain_si(h) & width_mask;
+  pins_compared[h]++;
+  if (generator_open[h] && generator_known_from[h] >= 0 && lbist_now[h] >= generator_known_from[h])
+    generator_open[h] = 1'b0;
+  if (generator_open[h]) width_mask = '0;
+  si &= width_mask;
   if (lbist_test_mode[h] !== m.test_mode || lbist_scan_en[h] !== m.scan_en ||
       lbist_clk_en[h] !== m.clk_en || lbist_dat_busy[h] !== m.dat_busy ||
       si !== (m.chain_si & width_mask)) begin
@@ -189,6 +204,7 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
   // reset held through this cycle's edge
   if (rst_n !== 1'b1) begin
     lbist_ref[h].reset(t);
+    generator_open[h] = 1'b0;
     ctl_shadow[h] = 'x;
     dat_open[h] = 1'b0;
     return;
@@ -199,7 +215,19 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
     wake_seen[h] = domain_wake[h] === 1'b1;
     wake_change_cycle[h] = t + SYNC_STAGES;
     wake_change_pending[h] = 1'b1;
-    if (!wake_seen[h]) wake_fall_cycle[h] = t;
+    if (!wake_seen[h]) begin
+      wake_fall_cycle[h] = t;
+      abort_open[h] = lbist_test_mode[h] === 1'b1;
+      if (lbist_ref[h].state inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN}) begin
+        generator_open[h] = 1'b1;
+        generator_known_from[h] = -1;
+      end
+      abort_latency[h] = -1;
+    end
+  end
+  if (abort_open[h] && lbist_test_mode[h] !== 1'b1) begin
+    abort_open[h] = 1'b0;
+    abort_latency[h] = t - wake_fall_cycle[h];
   end
   if (wake_change_pending[h] && t >= wake_change_cycle[h]) begin
     lbist_ref[h].set_awake(wake_seen[h], t);
@@ -253,15 +281,23 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
         fail($sformatf("companion of hub %0d: control segment out %b, model %b; captured word %010h expected",
                        h, lbist_ctl_tdo[h], ctl_shadow[h][0], ctl_expected[h]));
       end
+      if (ctl_shadow[h][0] !== 1'bx) bits_compared[h]++;
       ctl_shadow[h] = {seg_tdi[h], ctl_shadow[h][CTL_BITS-1:1]};
     end
     if (seg_update[h] === 1'b1) begin
       ctl_state_at_update[h] = lbist_ref[h].state;
       ctl_result[h] = lbist_ref[h].update(ctl_shadow[h], t);
+      if (ctl_shadow[h][38:36] inside {LBM_OP_STOP, LBM_OP_EXIT} &&
+          ctl_state_at_update[h] inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN}) begin
+        generator_open[h] = 1'b1;
+        generator_known_from[h] = -1;
+      end
       ctl_update_cycle[h] = t;
       ctl_updates[h]++;
       if (ctl_shadow[h][38:36] == LBM_OP_START_BIST && ctl_result[h] == LBM_RESULT_OK) begin
         run_start[h] = t;
+        // the chain inputs of cycle v + 1 still show the generator before the start
+        if (generator_open[h]) generator_known_from[h] = t + 2;
         run_shifts[h].delete();
         run_pulses[h].delete();
       end
@@ -379,8 +415,9 @@ endtask
 task automatic lbist_wrap_up(string what);
   shift_wrap_up(what);
   for (int h = FIRST_LBIST_HUB; h < NUM_HUBS; h++) begin
-    if (lbist_follow[h]) note($sformatf("%s: companion of hub %0d took %0d control updates", what, h,
-                                        ctl_updates[h]));
+    if (lbist_follow[h])
+      note($sformatf("%s: companion of hub %0d took %0d control updates; %0d cycles of its pins and %0d captured bits compared with the model",
+                     what, h, ctl_updates[h], pins_compared[h], bits_compared[h]));
   end
 endtask
 
@@ -1161,7 +1198,8 @@ task automatic power_case(int unsigned h, bit by_good, bit in_window, string wha
   expect_status(h, status, LBM_STATE_ABORTED, LBM_RESULT_OK, what);
   if (!domain_held(h)) fail($sformatf("%s: domain not held in reset after the abort", what));
   lbist_read(h, LBM_FIELD_SIGNATURE, signature, status);
-  note($sformatf("%s: PATTERN_COUNT %0d and SIGNATURE %08h held", what, count, signature));
+  note($sformatf("%s: PATTERN_COUNT %0d and SIGNATURE %08h held, test mode fell %0d cycles after the power input",
+                 what, count, signature, abort_latency[h]));
 endtask
 
 task automatic test_lbist_power_off();
