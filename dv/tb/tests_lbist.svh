@@ -399,6 +399,8 @@ endfunction
 function automatic void lbist_begin(int unsigned h, int unsigned length, int unsigned seed);
   lbist_follow_start(h, domain_draw(h, length, seed));
   domain_configure(h);
+  if (h == 1) domain1.clear_counters();
+  else domain2.clear_counters();
   note($sformatf("companion of hub %0d: %0d chains of up to %0d cells, table %0d", h,
                  lbist_chains(h), length, seed));
 endfunction
@@ -412,9 +414,21 @@ task automatic domain_sleep(int unsigned h);
   mem_sleep(h);
 endtask
 
+// the domain saw no scan enable change on a clock edge, no clock outside test mode and no shift
+// while held in reset
+function automatic void check_domain_counters(int unsigned h, string what);
+  int unsigned changes = (h == 1) ? domain1.scan_en_changes_clocked : domain2.scan_en_changes_clocked;
+  int unsigned outside = (h == 1) ? domain1.clk_en_outside_test : domain2.clk_en_outside_test;
+  int unsigned held = (h == 1) ? domain1.shifts_in_reset : domain2.shifts_in_reset;
+  if (changes != 0 || outside != 0 || held != 0)
+    fail($sformatf("%s: hub %0d domain saw %0d clocked scan enable changes, %0d clocks outside test mode, %0d shifts in reset",
+                   what, h, changes, outside, held));
+endfunction
+
 task automatic lbist_wrap_up(string what);
   shift_wrap_up(what);
   for (int h = FIRST_LBIST_HUB; h < NUM_HUBS; h++) begin
+    if (lbist_follow[h]) check_domain_counters(h, what);
     if (lbist_follow[h])
       note($sformatf("%s: companion of hub %0d took %0d control updates; %0d cycles of its pins and %0d captured bits compared with the model",
                      what, h, ctl_updates[h], pins_compared[h], bits_compared[h]));
