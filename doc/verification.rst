@@ -562,11 +562,16 @@ Chain tests
    * - ``lbist_power_off``
      - the power-off request and a power-good drop, each in mid-shift and in
        mid-window, with every domain output low within 64 cycles, ABORTED,
-       and PATTERN_COUNT and SIGNATURE held
+       and PATTERN_COUNT and SIGNATURE held. A power-off request in IDLE
+       changes nothing, and one in DONE aborts.
    * - ``lbist_reset``
      - LB2: hub 2 reset with its companion in mid-run, every companion output
        low from the second reset cycle, the domain held in reset with its
        cells cleared until its next wake, and a run from the start passing
+   * - ``lbist_limits``
+     - runs of one shift per group, of one pulse without settle cycles, of the
+       longest window at rate 8, with a chain length above every chain and
+       with chains masked through MASK_LO, and STOP in DONE changing nothing
    * - ``lbist_run_time``
      - one run of 20 patterns of 32 shifts at rate 2 measured from the
        START_BIST update to DONE and printed beside the specification's T

@@ -1218,9 +1218,34 @@ endtask
 
 task automatic test_lbist_power_off();
   localparam int unsigned HUB = 2;
+  logic [31:0] signature;
+  logic [31:0] value;
+  logic [7:0] status;
+  longint cycles;
   mem_setup();
   lbist_begin(HUB, 24, 101);
   lbist_written[HUB] = reset_fields();
+
+  // a fall in IDLE changes nothing
+  domain_boot(HUB);
+  lbist_write(HUB, LBM_FIELD_PATTERNS, 5, signature);
+  domain_sleep(HUB);
+  lbist_read(HUB, LBM_FIELD_PATTERNS, value, status);
+  expect_status(HUB, status, LBM_STATE_IDLE, LBM_RESULT_OK, "power-off request in IDLE");
+  if (value !== 32'd5) fail($sformatf("power-off in IDLE: PATTERNS %0d, written 5", value));
+  lbist_written[HUB].patterns = 5;
+
+  // a fall in DONE, test mode still held, aborts
+  domain_boot(HUB);
+  lbist_run(HUB, run_fields(3, 24, 2, 1, 2, 1, 32'h0d0e_0001), "run before a power-off in DONE",
+            signature, cycles);
+  domain_sleep(HUB);
+  lbist_read(HUB, LBM_FIELD_SIGNATURE, value, status);
+  expect_status(HUB, status, LBM_STATE_ABORTED, LBM_RESULT_OK, "power-off request in DONE");
+  if (value !== signature) fail($sformatf("power-off in DONE: SIGNATURE %08h, before %08h", value, signature));
+  if (abort_latency[HUB] < 0 || abort_latency[HUB] > ABORT_CYCLES_BOUND)
+    fail($sformatf("power-off in DONE: test mode fell %0d cycles after the request", abort_latency[HUB]));
+
   power_case(HUB, 1'b0, 1'b0, "power-off request in mid-shift");
   power_case(HUB, 1'b0, 1'b1, "power-off request in mid-window");
   power_case(HUB, 1'b1, 1'b0, "power good drop in mid-shift");
@@ -1279,6 +1304,38 @@ task automatic test_lbist_reset();
   lbist_wrap_up("reset");
 endtask
 
+// runs at the limits of the fields: one shift per group, one pulse with no settle, the slowest
+// window and rate, a chain length above every chain, masked chains; STOP in DONE changes nothing
+task automatic test_lbist_limits();
+  localparam int unsigned HUB = 1;
+  logic [31:0] signature;
+  logic [31:0] value;
+  logic [7:0] status;
+  logic [CTL_BITS-1:0] captured;
+  longint cycles;
+  lbm_config_t fields;
+  mem_setup();
+  domain_boot(HUB);
+  lbist_begin(HUB, 1, 131);
+  lbist_written[HUB] = reset_fields();
+  lbist_run(HUB, run_fields(1, 1, 1, 1, 0, 1, 32'h0000_0001), "P 1, L 1, N 1, S 0", signature,
+            cycles);
+  lbist_run(HUB, run_fields(2, 1, 4, 8, 7, 8, 32'hffff_ffff), "L 1, N 4, I 8, S 7, R 8", signature,
+            cycles);
+  domain_cfg[HUB] = domain_draw(HUB, 8, 132);
+  domain_configure(HUB);
+  lbist_run(HUB, run_fields(4, 12, 3, 4, 5, 2, 32'h8000_0000), "L 12 over chains of 8", signature,
+            cycles);
+  fields = run_fields(4, 8, 2, 1, 1, 1, 32'h1234_5678);
+  fields.mask_lo = 32'h8421_00ff;
+  lbist_run(HUB, fields, "MASK_LO", signature, cycles);
+  lbist_op(HUB, LBM_OP_STOP, LBM_FIELD_SIGNATURE, captured);
+  lbist_read(HUB, LBM_FIELD_SIGNATURE, value, status);
+  expect_status(HUB, status, LBM_STATE_DONE, LBM_RESULT_OK, "STOP in DONE");
+  if (value !== signature) fail($sformatf("STOP in DONE: SIGNATURE %08h, before %08h", value, signature));
+  lbist_wrap_up("limits");
+endtask
+
 // one run measured against the specification's run time
 task automatic test_lbist_run_time();
   localparam int unsigned HUB = 2;
@@ -1316,6 +1373,7 @@ function automatic bit is_lbist_test(string name);
     "lbist_refusals",
     "lbist_power_off",
     "lbist_reset",
+    "lbist_limits",
     "lbist_run_time": return 1'b1;
     default: return 1'b0;
   endcase
@@ -1431,6 +1489,14 @@ initial begin
   while (!lbist_started) @(lbist_started);
   if (lbist_selected == "lbist_run_time") begin
     test_lbist_run_time();
+    lbist_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!lbist_started) @(lbist_started);
+  if (lbist_selected == "lbist_limits") begin
+    test_lbist_limits();
     lbist_finished = 1'b1;
   end
 end
