@@ -100,8 +100,19 @@ logic [LBM_MAX_BITS-1:0] dat_tdo_bits[NUM_HUBS];
 longint run_start[NUM_HUBS] = '{default: -1};
 longint run_shifts[NUM_HUBS][$];
 longint run_pulses[NUM_HUBS][$];
-longint run_scan_fall[NUM_HUBS][$];
-longint run_scan_rise[NUM_HUBS][$];
+
+// the signature recomputed from the chain outputs at the domain pins, apart from the model
+logic [31:0] pin_misr[NUM_HUBS];
+int unsigned run_length[NUM_HUBS];
+logic [63:0] run_masked[NUM_HUBS];
+
+function automatic logic [31:0] misr_step(logic [31:0] m, logic [31:0] d);
+  return {m[30:0], 1'b0} ^ (m[31] ? 32'h0040_0007 : 32'h0) ^ d;
+endfunction
+
+function automatic logic [63:0] lbist_chain_so(int unsigned h);
+  return (h == 1) ? 64'(chain_so1) : 64'(chain_so2);
+endfunction
 
 function automatic void lbist_pin_fail(int unsigned h, string what);
   if (lbist_pin_error[h]) return;
@@ -195,7 +206,14 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
 
   // pins of the run
   if (run_start[h] >= 0 && rst_n === 1'b1) begin
-    if (lbist_clk_en[h] === 1'b1 && lbist_scan_en[h] === 1'b1) run_shifts[h].push_back(t - run_start[h]);
+    if (lbist_clk_en[h] === 1'b1 && lbist_scan_en[h] === 1'b1) begin
+      // group 0 loads the chains with the MISR off; every later shift unloads into it
+      if (run_shifts[h].size() >= run_length[h]) begin
+        logic [63:0] kept = lbist_chain_so(h) & ~run_masked[h];
+        pin_misr[h] = misr_step(pin_misr[h], kept[31:0] ^ kept[63:32]);
+      end
+      run_shifts[h].push_back(t - run_start[h]);
+    end
     if (lbist_clk_en[h] === 1'b1 && lbist_scan_en[h] !== 1'b1) run_pulses[h].push_back(t - run_start[h]);
   end
 
@@ -296,6 +314,10 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
       ctl_updates[h]++;
       if (ctl_shadow[h][38:36] == LBM_OP_START_BIST && ctl_result[h] == LBM_RESULT_OK) begin
         run_start[h] = t;
+        pin_misr[h] = '0;
+        run_length[h] = lbist_ref[h].fields.length;
+        run_masked[h] = {lbist_ref[h].fields.mask_hi, lbist_ref[h].fields.mask_lo};
+        for (int i = lbist_chains(h); i < 64; i++) run_masked[h][i] = 1'b1;
         // the chain inputs of cycle v + 1 still show the generator before the start
         if (generator_open[h]) generator_known_from[h] = t + 2;
         run_shifts[h].delete();
@@ -585,6 +607,9 @@ task automatic check_signature(int unsigned h, string what, output logic [31:0] 
     fail($sformatf("%s: hub %0d signature %08h, model %08h", what, h, signature,
                    lbist_ref[h].signature));
   end
+  if (!$isunknown(pin_misr[h]) && signature !== pin_misr[h])
+    fail($sformatf("%s: hub %0d signature %08h, %08h from the chain outputs at the domain pins",
+                   what, h, signature, pin_misr[h]));
 endtask
 
 // a run from its start to its signature, with the schedule checked; returns the signature
