@@ -67,7 +67,7 @@ module sbr_lbist_seq
   logic                        length_error_r;
 
   // reload values
-  logic       [    SPAN_W-1:0] length_m1;
+  logic       [    SPAN_W-1:0] group_shifts;
   logic       [    SPAN_W-1:0] warmup;
   logic       [    TICK_W-1:0] rate_m1;
   logic       [    TICK_W-1:0] interval_m1;
@@ -77,7 +77,9 @@ module sbr_lbist_seq
   logic       [   COUNT_W-1:0] commit_bits;
   logic                        patterns_done;
 
-  assign length_m1 = SPAN_W'(i_cfg.length - LENGTH_W'(1));
+  // A group counts its shifts from L down to 1. L = 4096 loads as 0 and wraps at its first step, which
+  // keeps a decrement of the configuration off the start path.
+  assign group_shifts = SPAN_W'(i_cfg.length);
   assign warmup = SPAN_W'(i_cfg.warmup);
   assign rate_m1 = ~({TICK_W{1'b1}} << i_cfg.rate_log);
   assign interval_m1 = ~({TICK_W{1'b1}} << i_cfg.interval_log);
@@ -111,7 +113,9 @@ module sbr_lbist_seq
   logic dat_update;
   logic [COUNT_W-1:0] commit_count;
 
-  assign dat_open = i_dat_sel && state_r == STATE_SCAN && !dat_busy_r && !halt;
+  // An op never meets a data commit, because the hub runs one commit at a time, so only the power
+  // abort closes the segment here and the late op pulses stay off the counter paths.
+  assign dat_open = i_dat_sel && state_r == STATE_SCAN && !dat_busy_r && !abort;
   assign dat_capture = dat_open && i_capture;
   assign dat_shift = dat_open && i_shift;
   assign dat_update = dat_open && i_update;
@@ -201,13 +205,13 @@ module sbr_lbist_seq
     // last window cycle r
     if (phase_nxt == PHASE_RESUME) begin
       tick_nxt    = '0;
-      count_nxt   = misr_on_r ? length_m1 : warmup;
+      count_nxt   = misr_on_r ? group_shifts : warmup;
       scan_en_nxt = 1'b1;
     end
 
     // group shifts, every R cycles from r of the window before
     if (group_step) begin
-      if (count_r == '0) begin
+      if (count_r == SPAN_W'(1)) begin
         phase_nxt = PHASE_DRAIN;
         tick_nxt  = DRAIN_TICKS;
       end else begin
@@ -228,7 +232,7 @@ module sbr_lbist_seq
       state_nxt     = STATE_BIST;
       phase_nxt     = PHASE_LOAD;
       tick_nxt      = '0;
-      count_nxt     = length_m1;
+      count_nxt     = group_shifts;
       misr_on_nxt   = 1'b0;
       test_mode_nxt = 1'b1;
       scan_en_nxt   = 1'b1;
@@ -386,6 +390,10 @@ module sbr_lbist_seq
   assume property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {i_start_bist, i_start_scan, i_stop, i_exit}
   ));
+
+  assume_op_apart_from_data :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start_bist || i_start_scan || i_stop || i_exit |-> !i_dat_sel);
 
   assume_cfg_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) running |=> $stable(i_cfg));
