@@ -384,6 +384,8 @@ module tb_lbist_seq;
     end
 
     h = kind == HALT_NONE ? NEVER : v + halt_offset;
+    // an op comes through the control segment, so never while the data segment is selected
+    if (kind == HALT_STOP || kind == HALT_EXIT) while (stim.exists(h) && stim[h].dat_sel) h++;
     if (h > cur + TAIL / 2) h = NEVER;
     last = (h < cur ? h : cur) + TAIL;
     set_halt(h, kind, last);
