@@ -113,8 +113,8 @@ module sbr_lbist_seq
   logic dat_update;
   logic [COUNT_W-1:0] commit_count;
 
-  // An op never meets a data commit, because the hub runs one commit at a time, so only the power
-  // abort closes the segment here and the late op pulses stay off the counter paths.
+  // Only the power abort closes the segment here. The op pulses arrive late and never meet a data
+  // commit, because the hub runs one commit at a time.
   assign dat_open = i_dat_sel && state_r == STATE_SCAN && !dat_busy_r && !abort;
   assign dat_capture = dat_open && i_capture;
   assign dat_shift = dat_open && i_shift;
@@ -331,24 +331,25 @@ module sbr_lbist_seq
 
 `ifndef SYNTHESIS
   // window figures and ages, for the checks only
-  localparam logic [3:0] AGE_MAX = '1;
+  localparam int unsigned AGE_W = 4;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
-  logic       capture_pulse;
-  logic [3:0] settle_age;
-  logic [3:0] interval_age;
-  logic [3:0] pulse_count;
-  logic [3:0] scan_age_r;
-  logic [3:0] pulse_age_r;
-  logic [3:0] window_pulses_r;
-  logic       commit_open_r;
-  logic       dat_shift_r;
-  logic       dat_shift_2_r;
-  logic       dat_update_r;
+  logic             capture_pulse;
+  logic [AGE_W-1:0] settle_age;
+  logic [AGE_W-1:0] interval_age;
+  logic [AGE_W-1:0] pulse_count;
+  logic [AGE_W-1:0] scan_age_r;
+  logic [AGE_W-1:0] pulse_age_r;
+  logic [AGE_W-1:0] window_pulses_r;
+  logic             commit_open_r;
+  logic             dat_shift_r;
+  logic             dat_shift_2_r;
+  logic             dat_update_r;
 
   assign capture_pulse = o_clk_en && !o_scan_en;
-  assign settle_age = 4'(i_cfg.settle) + 4'd1;
-  assign interval_age = 4'd1 << i_cfg.interval_log;
-  assign pulse_count = 4'(i_cfg.pulses_m1) + 4'd1;
+  assign settle_age = AGE_W'(i_cfg.settle) + AGE_W'(1);
+  assign interval_age = AGE_W'(1) << i_cfg.interval_log;
+  assign pulse_count = AGE_W'(i_cfg.pulses_m1) + AGE_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -363,7 +364,7 @@ module sbr_lbist_seq
       if (scan_en_nxt != scan_en_r) scan_age_r <= '0;
       else if (scan_age_r != AGE_MAX) scan_age_r <= scan_age_r + 1'b1;
 
-      if (capture_pulse) pulse_age_r <= 4'd1;
+      if (capture_pulse) pulse_age_r <= AGE_W'(1);
       else if (pulse_age_r != AGE_MAX) pulse_age_r <= pulse_age_r + 1'b1;
 
       if (state_r != STATE_WINDOW) window_pulses_r <= '0;
