@@ -1491,7 +1491,8 @@ cycles, N the pulses and I the interval:
 #. Cycle ``r = a + 2S + (N - 1)I + 2``: ``o_scan_en`` rises, ``o_clk_en`` low.
 
 The window lasts from a to r, and the state reads WINDOW in those cycles.
-PATTERN_COUNT counts the window in cycle r. Launch and capture therefore come
+PATTERN_COUNT includes the window from cycle r + 1. A STOP, EXIT or power
+abort that acts in cycle r still counts the window. Launch and capture therefore come
 I hub cycles apart, and ``o_scan_en`` never changes in a cycle in which
 ``o_clk_en`` is high. With N = 1 the one pulse follows the last shift by
 S + 2 cycles or more and tests no path at speed.
@@ -1537,15 +1538,17 @@ bits whose stimulus is ignored unloads the responses of the last pattern.
 The companion counts the shifts of each data commit and compares the count
 with W + L + D at its update pulse. A different count sets the length error
 flag. The window is taken all the same. STATUS bits 28:16 hold the count of
-the last data commit until the next capture pulse.
+the last data commit until the next data commit begins with its capture pulse
+or, without capture, its first shift.
 
 A data commit without capture requested is taken the same way, except that
-G is not cleared.
+G is not cleared. Its warm-up and shift count start at its first shift.
 
 Data segment busy
 ~~~~~~~~~~~~~~~~~
 
-``o_dat_busy`` is high in every state other than SCAN, and in SCAN from the
+``o_dat_busy`` is high in every state other than SCAN, except in reset and
+the first cycle after it, and in SCAN from the
 cycle after a data commit's update pulse (u + 1) through the last cycle of its
 capture window (r). The hub decides a commit no earlier than the cycle after
 the previous commit's update pulse, so a data commit can never shift the
@@ -1559,13 +1562,16 @@ Stop, power and reset
 
 STOP in BIST, WINDOW or SCAN drops ``o_clk_en`` and ``o_scan_en`` from
 cycle v + 1, takes no further chain shift and enters STOPPED with
-``o_test_mode`` held. The signature holds every step of the chain shifts that
-reached the domain up to cycle v. EXIT in any state drops ``o_test_mode``,
+``o_test_mode`` held. EXIT in any state drops ``o_test_mode``,
 ``o_scan_en`` and ``o_clk_en`` from cycle v + 1, takes no further chain shift
-and enters IDLE. ``o_chain_si`` is low from the same cycle.
+and enters IDLE. ``o_chain_si`` is low from the same cycle. After a STOP, an
+EXIT or a power abort the signature holds the steps of every chain shift that
+reached the domain up to the cycle of the op or abort, and G takes no further
+step.
 
 When the domain is not awake while ``o_test_mode`` is high, whatever the state,
-the companion takes the same stop as EXIT and enters ABORTED. Every output
+the companion takes the same stop as EXIT and enters ABORTED. An EXIT in the
+same cycle as an abort wins, and the state is IDLE. Every output
 toward the domain is low within 64 cycles of either power input falling at
 its synchronizer input. SIGNATURE and PATTERN_COUNT hold their values. A
 start is refused while the domain is not awake, so a fall of a power input
