@@ -629,9 +629,10 @@ package sbr_lbist_model_pkg;
       advance(cycle + 1);
     endfunction
 
+    // awake from `cycle` on; after a fall in test mode the model drops test mode in that cycle
     function void set_awake(bit awake, longint cycle);
-      if (cycle < now) $fatal(1, "model: power change at cycle %0d, already at %0d", cycle, now);
-      awake_at[cycle] = awake;
+      if (cycle <= now) $fatal(1, "model: power change at cycle %0d, already at %0d", cycle, now);
+      awake_at[cycle-1] = awake;
     endfunction
 
     function void advance(longint cycle);

@@ -340,12 +340,17 @@ module tb_lbist_model;
   bit monitor_misr = 0;
   logic [31:0] misr;
   int unsigned misr_shifts;
+  logic [31:0] generator;
 
   task automatic replay(longint last);
     while (cycle < last) begin
       lbm_outputs_t out;
       @(posedge clk);
       if (monitor_misr && clk_en && scan_en) begin
+        generator = lbm_gen_step(generator, 1'b0);
+        if (chain_si !== lbm_phase_shift(generator)[NUM_CHAINS-1:0])
+          fail($sformatf("chain shift %0d takes %b, expected %b", misr_shifts, chain_si,
+                         lbm_phase_shift(generator)[NUM_CHAINS-1:0]));
         if (misr_shifts >= companion.fields.length)
           misr = lbm_misr_step(misr, lbm_fold(64'(chain_so), companion.masked()));
         misr_shifts++;
@@ -449,6 +454,7 @@ module tb_lbist_model;
                      companion.signature_unknown));
     misr = '0;
     misr_shifts = 0;
+    generator = companion.fields.seed;
     monitor_misr = 1;
     replay(companion.now);
     monitor_misr = 0;
@@ -498,7 +504,13 @@ module tb_lbist_model;
       longint update_cycle = companion.now + length + 3 + $urandom_range(0, 3);
       longint first_chain_shift = update_cycle - length + warmup + 2;
       lbm_domain loaded;
+      logic [31:0] stepped[MAX_LENGTH+LBM_DEPTH];
       for (int unsigned w = 0; w < LBM_MAX_BITS / 32; w++) bits[w*32+:32] = $urandom;
+      generator = '0;
+      for (int unsigned k = 0; k < length; k++) begin
+        generator = lbm_gen_step(generator, bits[k]);
+        if (k >= warmup) stepped[k-warmup] = generator;
+      end
       companion.data_commit(bits, length, 1'b1, update_cycle);
       loaded = companion.loaded;
       if (loaded == null) fail("no copy of the chains after the commit's shifts");
@@ -507,6 +519,9 @@ module tb_lbist_model;
       replay(first_chain_shift);
       for (int unsigned j = 0; j < MAX_LENGTH + LBM_DEPTH; j++) begin
         if (!clk_en || !scan_en) fail($sformatf("no chain shift %0d in cycle %0d", j, cycle));
+        if (chain_si !== lbm_phase_shift(stepped[j])[NUM_CHAINS-1:0])
+          fail($sformatf("chain shift %0d of pattern %0d takes %b, expected %b", j, pattern,
+                         chain_si, lbm_phase_shift(stepped[j])[NUM_CHAINS-1:0]));
         responses[j] = lbm_compact(64'(chain_so), companion.masked());
         replay(cycle + 1);
       end
@@ -528,6 +543,105 @@ module tb_lbist_model;
       fail($sformatf("pattern count %0d after 8 patterns", companion.pattern_count));
   endtask
 
+  // control register: the model against values worked out by hand from the specification
+  function automatic void expect_capture(longint at, int unsigned state, int unsigned result,
+                                         bit length_error, logic [31:0] value, string what);
+    logic [39:0] expected = {length_error, 4'(result), 3'(state), value};
+    logic [39:0] seen = companion.capture(at);
+    checks++;
+    if (seen !== expected) fail($sformatf("%s: capture %h, expected %h", what, seen, expected));
+  endfunction
+
+  function automatic void expect_op(int unsigned op, int unsigned field, logic [31:0] value,
+                                    int unsigned result, string what);
+    int unsigned seen = companion.update(lbm_ctl_word(op, field, value), companion.now + 1);
+    checks++;
+    if (seen != result) fail($sformatf("%s: result %0d, expected %0d", what, seen, result));
+  endfunction
+
+  task automatic test_control();
+    longint v;
+    companion = new(NUM_CHAINS, cfg);
+    companion.reset(2);
+    expect_capture(companion.now + 1, LBM_STATE_IDLE, LBM_RESULT_NONE, 0, 1, "seed after reset");
+
+    expect_op(LBM_OP_NOP, LBM_FIELD_PATTERNS, 0, LBM_RESULT_NONE, "NOP");
+    expect_capture(companion.now + 1, LBM_STATE_IDLE, LBM_RESULT_NONE, 0, 1, "patterns");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_PATTERNS, 0, LBM_RESULT_RANGE, "zero patterns");
+    expect_capture(companion.now + 1, LBM_STATE_IDLE, LBM_RESULT_RANGE, 0, 1, "patterns kept");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_PATTERNS, 65536, LBM_RESULT_RANGE, "65,536 patterns");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_PATTERNS, 65535, LBM_RESULT_OK, "65,535 patterns");
+    expect_capture(companion.now + 1, LBM_STATE_IDLE, LBM_RESULT_OK, 0, 65535, "patterns");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_SEED, 0, LBM_RESULT_RANGE, "zero seed");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_INTERVAL, 3, LBM_RESULT_RANGE, "interval 3");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_INTERVAL, 8, LBM_RESULT_OK, "interval 8");
+    expect_capture(companion.now + 1, LBM_STATE_IDLE, LBM_RESULT_OK, 0, 8, "interval");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_RATE, 0, LBM_RESULT_RANGE, "rate 0");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_PULSES, 5, LBM_RESULT_RANGE, "5 pulses");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_SETTLE, 8, LBM_RESULT_RANGE, "settle 8");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_WARMUP, 256, LBM_RESULT_RANGE, "warm-up 256");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_LENGTH, 4097, LBM_RESULT_RANGE, "length 4,097");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_MASK_LO, 32'h20, LBM_RESULT_RANGE, "mask of chain 5");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_MASK_LO, 32'h10, LBM_RESULT_OK, "mask of chain 4");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_MASK_HI, 32'h0, LBM_RESULT_RANGE, "absent mask field");
+    expect_capture(companion.now + 1, LBM_STATE_IDLE, LBM_RESULT_RANGE, 0, 0, "absent field");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_SIGNATURE, 1, LBM_RESULT_RANGE, "read-only field");
+    expect_op(LBM_OP_WRITE, 13, 1, LBM_RESULT_RANGE, "field 13");
+    expect_op(6, LBM_FIELD_MASK_LO, 0, LBM_RESULT_BAD_OP, "op 6");
+    expect_capture(companion.now + 1, LBM_STATE_IDLE, LBM_RESULT_BAD_OP, 0, 32'h10, "mask");
+    expect_op(7, LBM_FIELD_SEED, 0, LBM_RESULT_BAD_OP, "op 7");
+    expect_op(LBM_OP_STOP, LBM_FIELD_SEED, 0, LBM_RESULT_OK, "STOP in IDLE");
+    expect_capture(companion.now + 1, LBM_STATE_IDLE, LBM_RESULT_OK, 0, 1, "after STOP");
+
+    // compressed mode limits, refusals in SCAN, STOP, abort and refusals without power
+    expect_op(LBM_OP_WRITE, LBM_FIELD_LENGTH, 4096, LBM_RESULT_OK, "length 4,096");
+    expect_op(LBM_OP_START_SCAN, LBM_FIELD_LENGTH, 0, LBM_RESULT_LENGTH, "START_SCAN, 4,132 bits");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_LENGTH, 4060, LBM_RESULT_OK, "length 4,060");
+    expect_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, 0, LBM_RESULT_OK, "START_SCAN, 4,096 bits");
+    expect_capture(companion.now + 1, LBM_STATE_SCAN, LBM_RESULT_OK, 0,
+                   {24'h0, 1'b0, 4'(LBM_RESULT_OK), 3'(LBM_STATE_SCAN)}, "status in SCAN");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_SEED, 5, LBM_RESULT_BUSY, "WRITE in SCAN");
+    expect_op(LBM_OP_START_BIST, LBM_FIELD_SEED, 0, LBM_RESULT_BUSY, "START_BIST in SCAN");
+    begin
+      logic [LBM_MAX_BITS-1:0] bits = '0;
+      longint at = companion.now + 20;
+      companion.data_commit(bits, 19, 1'b1, at);
+    end
+    expect_op(LBM_OP_NOP, LBM_FIELD_STATUS, 0, LBM_RESULT_BUSY, "NOP naming STATUS");
+    expect_capture(companion.now + 1, LBM_STATE_SCAN, LBM_RESULT_BUSY, 1,
+                   {3'b0, 13'd19, 8'h0, 1'b1, 4'(LBM_RESULT_BUSY), 3'(LBM_STATE_SCAN)},
+                   "status after a short commit");
+    expect_op(LBM_OP_STOP, LBM_FIELD_SEED, 0, LBM_RESULT_OK, "STOP in SCAN");
+    expect_capture(companion.now + 1, LBM_STATE_STOPPED, LBM_RESULT_OK, 1, 1, "STOPPED");
+    if (!companion.test_mode || companion.scan_en || companion.clk_en)
+      fail("STOPPED outputs not test mode alone");
+    companion.set_awake(0, companion.now + 2);
+    expect_capture(companion.now + 4, LBM_STATE_ABORTED, LBM_RESULT_OK, 1, 1, "ABORTED");
+    if (companion.test_mode) fail("test mode kept after the power fell");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_SEED, 5, LBM_RESULT_NO_POWER, "WRITE without power");
+    expect_op(LBM_OP_START_BIST, LBM_FIELD_SEED, 0, LBM_RESULT_NO_POWER, "start without power");
+    expect_op(LBM_OP_EXIT, LBM_FIELD_SEED, 0, LBM_RESULT_OK, "EXIT");
+    expect_capture(companion.now + 1, LBM_STATE_IDLE, LBM_RESULT_OK, 0, 1, "IDLE after EXIT");
+    companion.set_awake(1, companion.now + 1);
+
+    // the states of a short run: L 4, P 2, N 2, I 1, S 1, R 1, so T = 30
+    expect_op(LBM_OP_WRITE, LBM_FIELD_LENGTH, 4, LBM_RESULT_OK, "length 4");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_PATTERNS, 2, LBM_RESULT_OK, "2 patterns");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_INTERVAL, 1, LBM_RESULT_OK, "interval 1");
+    v = companion.now + 1;
+    expect_op(LBM_OP_START_BIST, LBM_FIELD_PATTERN_COUNT, 0, LBM_RESULT_OK, "START_BIST");
+    if (companion.run_cycles != 30) fail($sformatf("T is %0d, expected 30", companion.run_cycles));
+    expect_capture(v + 6, LBM_STATE_BIST, LBM_RESULT_OK, 0, 0, "last shift of group 0");
+    expect_capture(v + 7, LBM_STATE_WINDOW, LBM_RESULT_OK, 0, 0, "first cycle of window 0");
+    expect_capture(v + 11, LBM_STATE_WINDOW, LBM_RESULT_OK, 0, 0, "window 0 before r");
+    expect_capture(v + 12, LBM_STATE_WINDOW, LBM_RESULT_OK, 0, 1, "cycle r of window 0");
+    expect_capture(v + 13, LBM_STATE_BIST, LBM_RESULT_OK, 0, 1, "after window 0");
+    expect_capture(v + 29, LBM_STATE_BIST, LBM_RESULT_OK, 0, 2, "last cycle of the run");
+    expect_capture(v + 30, LBM_STATE_DONE, LBM_RESULT_OK, 0, 2, "first cycle of DONE");
+    expect_op(LBM_OP_STOP, LBM_FIELD_SEED, 0, LBM_RESULT_OK, "STOP in DONE");
+    expect_capture(companion.now + 1, LBM_STATE_DONE, LBM_RESULT_OK, 0, 1, "DONE kept");
+  endtask
+
   initial begin
     automatic logic probe = 1'bx;
     four_state = $isunknown(probe);
@@ -543,6 +657,7 @@ module tb_lbist_model;
       "unit_lbist_model_reset": test_reset();
       "unit_lbist_model_bist": test_bist();
       "unit_lbist_model_scan": test_scan();
+      "unit_lbist_model_control": test_control();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     passed = 1;
