@@ -943,6 +943,9 @@ package sbr_lbist_model_pkg;
       if (reset_at.exists(t)) begin
         reset_at.delete(t);
         reset_state();
+        now = t + 1;
+        if (tracing) trace[now] = outputs();
+        return;
       end
 
       now = t + 1;

@@ -563,6 +563,9 @@ module tb_lbist_model;
     longint v;
     companion = new(NUM_CHAINS, cfg);
     companion.reset(2);
+    if (companion.dat_busy) fail("data segment busy in reset");
+    companion.advance(companion.now + 1);
+    if (!companion.dat_busy) fail("data segment not busy in IDLE");
     expect_capture(companion.now + 1, LBM_STATE_IDLE, LBM_RESULT_NONE, 0, 1, "seed after reset");
 
     expect_op(LBM_OP_NOP, LBM_FIELD_PATTERNS, 0, LBM_RESULT_NONE, "NOP");
