@@ -250,6 +250,19 @@ Testbenches
      - Line monitors parse every symbol and flit on both wires, a scoreboard
        checks the receive streams and a credit sum is checked at quiet points.
        The tests are listed below.
+   * - ``tb_lbist_model``
+     - ``sbr_domain`` and ``sbr_lbist_model_pkg``, no RTL
+     - Self-test of the domain model against the reference model's own
+       domain, cycle by cycle, with the inputs changed by nonblocking
+       assignments on the clock edge as the companion's flip-flops change
+       them. Random loads at every rate and capture windows of every shape,
+       the two-cycle path at intervals 1, 2 and 4, each fault kind by hand
+       and on a drawn table, the reset rule and the counters. A logic BIST
+       run and compressed patterns planned by the reference model are
+       replayed into the domain, and the signature, the chain inputs and the
+       bank bits are recomputed from the domain's own chain outputs. The
+       control register is checked against values worked out from the
+       specification.
    * - ``tb_chain``
      - three ``sbr_top`` hubs (HUB_ID 1, 2, 3)
      - Tester model, wire models, APB master per hub, segment models, SRAM
@@ -268,6 +281,101 @@ test caused, the sequence state with the cached answer, and the staging
 banks. It routes a packet to the hub that consumes it and returns the exact
 answer, header and payload, to a good command. The unit testbenches carry
 their own cycle or transaction models, described with each testbench above.
+
+Domain model and logic BIST reference model
+-------------------------------------------
+
+The domain model ``sbr_domain`` (``dv/bfm/sbr_domain.sv``) is placed beside
+each logic BIST companion. Its chains, functional table, two-cycle path and
+faults are described by one ``sbr_domain_cfg`` object of the package
+``sbr_domain_pkg``, which a test gives to the module and to the reference
+model alike. The table is drawn from a seed by ``draw_table``, with a function
+of one to three source cells anywhere in the domain for every cell (buffer,
+inversion, AND, OR or XOR), and one of its paths made the two-cycle path. Cell
+q of chain c is counted from the scan input, so cell 0 takes the chain input
+and the last cell drives the chain output. The scan cells are clocked through
+a latch-based clock gate whose gated clock is a continuous assignment, so its
+edge comes before the nonblocking updates of the companion's flip-flops on
+the same hub edge. The flip-flops start from random values.
+
+Edge t is the rising edge of ``i_clk`` that ends hub cycle t, and s(y, t) is
+the value of cell y after it. At every edge the functional value of cell y
+is F(y, t) = f_y(s(x_1, t - d_1), ..., s(x_k, t - d_k)), where d is 2 on the
+two-cycle path and 1 on every other path, so a source that changed at edge
+t0 is seen at edge t0 + d and later, and the previous value is seen before.
+The value a cell captures is F(y, t), except under a fault of the cell:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - fault
+     - captured value
+   * - stuck-at 0, stuck-at 1
+     - 0, 1
+   * - slow to rise, e extra edges (1 to 4)
+     - the AND of F(y, t - i) for i from 0 to e
+   * - slow to fall, e extra edges
+     - the OR of F(y, t - i) for i from 0 to e
+   * - unknown source
+     - X in a four-state simulator, a random bit in a two-state one
+
+An edge is a gated edge when ``i_clk_en`` is high in its cycle. At a gated
+edge with ``i_scan_en`` high every chain shifts, and with it low every cell
+takes its captured value. Faults act on the functional capture only. The
+history behind F counts every hub edge, gated or not.
+
+The model keeps the reset rule of the domain. A fall of ``i_test_mode`` seen
+at an edge sets ``held_reset``, and a rise of ``i_wake`` clears it. A fall and
+a rise at the same edge leave it set. The held reset acts as an asynchronous
+reset, so every cell is 0 after any edge at which ``held_reset`` was set
+before or after the edge, a gated shift edge included. The model counts what
+a test checks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - counter
+     - counts
+   * - ``shift_count``
+     - gated edges with ``i_scan_en`` high
+   * - ``capture_count``
+     - gated edges with ``i_scan_en`` low
+   * - ``scan_en_changes_clocked``
+     - cycles with ``i_clk_en`` high in which ``i_scan_en`` differs from the
+       cycle before
+   * - ``clk_en_outside_test``
+     - cycles with ``i_clk_en`` high and ``i_test_mode`` low
+   * - ``shifts_in_reset``
+     - gated edges with ``i_scan_en`` high while ``held_reset`` is set
+
+The reference model ``sbr_lbist_model_pkg`` (``dv/model/sbr_lbist_model.sv``)
+is written from the specification. It holds the generator and MISR steps,
+the phase shifter table typed from the specification, the fold of chains 32
+to 63 and the masks. Its class ``lbm_domain`` follows the rules above apart
+from the module, and tracks which cells are unknown, because the open
+simulator has two states only. Cells are unknown until they are loaded, and
+an unknown source makes its capture unknown. Its class ``lbm_lbist`` steps
+the companion cycle by cycle: the control register with its refusals and read
+field, the logic BIST schedule with the capture windows, and the data
+segment. A test places ops, data commits, power changes and resets at hub
+cycles, and reads back the capture word of any cycle, the signature with its
+unknown bits, the run time and the cycles of every shift and pulse, the bank
+bits of a data commit with their unknown bits, and the cells after a commit's
+chain shifts and after its window. With ``start_trace`` the model keeps the
+companion's outputs of every cycle for a testbench to compare or replay.
+
+Where the specification leaves a choice, the model makes these:
+
+- A data commit without capture leaves G as it is, and its shift count
+  starts again from zero.
+- PATTERN_COUNT holds the new count from cycle r of a window.
+- After STOP in cycle v, the MISR steps of chain shifts up to cycle v still
+  complete, and generator steps already requested are taken.
+- The MISR step of a chain shift in cycle c is seen from cycle c + 2.
+- A fall of the domain's power in test mode drops test mode in the cycle the
+  model is told of it, although the companion may take up to 64 cycles.
 
 Link port tests
 ---------------
