@@ -83,7 +83,7 @@ module sbr_domain
       extra[y] = cfg.extra[y];
       for (int unsigned k = 0; k < DOMAIN_MAX_SOURCES; k++) begin
         source[y*DOMAIN_MAX_SOURCES+k] = cfg.source_of(y, k);
-        delay[y*DOMAIN_MAX_SOURCES+k] = cfg.delay(y, k);
+        delay[y*DOMAIN_MAX_SOURCES+k]  = cfg.delay(y, k);
       end
     end
   endfunction
@@ -119,13 +119,13 @@ module sbr_domain
   function automatic logic functional(int unsigned y, longint unsigned when);
     logic v[DOMAIN_MAX_SOURCES];
     for (int unsigned k = 0; k < sources[y]; k++)
-      v[k] = value_at(source[y*DOMAIN_MAX_SOURCES+k], when - delay[y*DOMAIN_MAX_SOURCES+k]);
+    v[k] = value_at(source[y*DOMAIN_MAX_SOURCES+k], when - delay[y*DOMAIN_MAX_SOURCES+k]);
     case (func[y])
       FUNC_BUF: return v[0];
       FUNC_INV: return ~v[0];
       FUNC_AND: return (sources[y] == 2) ? (v[0] & v[1]) : (v[0] & v[1] & v[2]);
-      FUNC_OR: return (sources[y] == 2) ? (v[0] | v[1]) : (v[0] | v[1] | v[2]);
-      default: return (sources[y] == 2) ? (v[0] ^ v[1]) : (v[0] ^ v[1] ^ v[2]);
+      FUNC_OR:  return (sources[y] == 2) ? (v[0] | v[1]) : (v[0] | v[1] | v[2]);
+      default:  return (sources[y] == 2) ? (v[0] ^ v[1]) : (v[0] ^ v[1] ^ v[2]);
     endcase
   endfunction
 
@@ -134,7 +134,7 @@ module sbr_domain
     case (fault[y])
       FAULT_SA0: return 1'b0;
       FAULT_SA1: return 1'b1;
-      FAULT_X: return four_state ? 1'bx : 1'($urandom);
+      FAULT_X:   return four_state ? 1'bx : 1'($urandom);
       FAULT_STR: begin
         value = functional(y, edge_count);
         for (int unsigned i = 1; i <= extra[y]; i++) value &= functional(y, edge_count - i);
@@ -145,7 +145,7 @@ module sbr_domain
         for (int unsigned i = 1; i <= extra[y]; i++) value |= functional(y, edge_count - i);
         return value;
       end
-      default: return functional(y, edge_count);
+      default:   return functional(y, edge_count);
     endcase
   endfunction
 
@@ -210,11 +210,13 @@ module sbr_domain
       for (int unsigned c = 0; c < NUM_CHAINS; c++) cells[c] <= '0;
     end else if (enable_latch === 1'b1) begin
       if (i_scan_en === 1'b1) begin
-        for (int unsigned c = 0; c < NUM_CHAINS; c++) cells[c] <= (cells[c] << 1) | chain_t'(i_chain_si[c]);
+        for (int unsigned c = 0; c < NUM_CHAINS; c++)
+        cells[c] <= (cells[c] << 1) | chain_t'(i_chain_si[c]);
       end else begin
         chain_t next[NUM_CHAINS];
         next = cells;
-        for (int unsigned y = 0; y < num_cells; y++) next[cell_chain[y]][cell_index[y]] = captured(y);
+        for (int unsigned y = 0; y < num_cells; y++)
+        next[cell_chain[y]][cell_index[y]] = captured(y);
         cells <= next;
       end
     end

@@ -117,7 +117,7 @@ package sbr_domain_pkg;
         func[y] = func_e'(draw(5));
         sources[y] = (func[y] == FUNC_BUF || func[y] == FUNC_INV) ? 1 : 2 + draw(2);
         for (int unsigned k = 0; k < DOMAIN_MAX_SOURCES; k++)
-          source[y*DOMAIN_MAX_SOURCES+k] = (k < sources[y]) ? draw(num_cells) : y;
+        source[y*DOMAIN_MAX_SOURCES+k] = (k < sources[y]) ? draw(num_cells) : y;
       end
       begin
         int unsigned y = draw(num_cells);
@@ -137,7 +137,8 @@ package sbr_domain_pkg;
       this.func[y] = func;
       this.sources[y] = sources;
       for (int unsigned k = 0; k < DOMAIN_MAX_SOURCES; k++)
-        source[y*DOMAIN_MAX_SOURCES+k] = (k < sources) ? index(source_chain[k], source_position[k]) : y;
+      source[y*DOMAIN_MAX_SOURCES+k] = (k < sources) ? index(source_chain[k], source_position[k]) :
+          y;
     endfunction
 
     function void set_slow_path(int unsigned chain, int unsigned position, int unsigned source);
@@ -176,12 +177,23 @@ package sbr_domain_pkg;
     function string describe();
       string text = "";
       if (has_slow_path)
-        text = {text, $sformatf("two-cycle path: source %0d of chain %0d cell %0d\n",
-                                slow_source, slow_chain, slow_cell)};
+        text = {
+          text,
+          $sformatf(
+              "two-cycle path: source %0d of chain %0d cell %0d\n",
+              slow_source,
+              slow_chain,
+              slow_cell
+          )
+        };
       for (int unsigned y = 0; y < num_cells; y++)
-        if (fault[y] != FAULT_NONE)
-          text = {text, $sformatf("%s on chain %0d cell %0d\n", fault[y].name(), chain_of(y),
-                                  y - offset[chain_of(y)])};
+      if (fault[y] != FAULT_NONE)
+        text = {
+          text,
+          $sformatf(
+              "%s on chain %0d cell %0d\n", fault[y].name(), chain_of(y), y - offset[chain_of(y)]
+          )
+        };
       return text;
     endfunction
   endclass

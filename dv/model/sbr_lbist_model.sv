@@ -157,7 +157,7 @@ package sbr_lbist_model_pkg;
   function automatic logic [63:0] lbm_phase_shift(logic [31:0] g);
     logic [63:0] si;
     for (int unsigned i = 0; i < LBM_MAX_CHAINS; i++)
-      si[i] = g[LBM_TAPS[i][0]] ^ g[LBM_TAPS[i][1]] ^ g[LBM_TAPS[i][2]];
+    si[i] = g[LBM_TAPS[i][0]] ^ g[LBM_TAPS[i][1]] ^ g[LBM_TAPS[i][2]];
     return si;
   endfunction
 
@@ -249,7 +249,7 @@ package sbr_lbist_model_pkg;
     function void configure(sbr_domain_cfg cfg);
       bit keep = (num_cells == cfg.num_cells);
       num_chains = cfg.num_chains;
-      num_cells = cfg.num_cells;
+      num_cells  = cfg.num_cells;
       for (int unsigned c = 0; c < LBM_MAX_CHAINS; c++) begin
         length[c] = (c < num_chains) ? cfg.get_length(c) : 0;
         offset[c] = cfg.offset[c];
@@ -267,14 +267,14 @@ package sbr_lbist_model_pkg;
         extra[y] = cfg.extra[y];
         for (int unsigned k = 0; k < DOMAIN_MAX_SOURCES; k++) begin
           source[y*DOMAIN_MAX_SOURCES+k] = cfg.source_of(y, k);
-          delay[y*DOMAIN_MAX_SOURCES+k] = 1;
+          delay[y*DOMAIN_MAX_SOURCES+k]  = 1;
         end
       end
       if (cfg.has_slow_path)
         delay[(offset[cfg.slow_chain]+cfg.slow_cell)*DOMAIN_MAX_SOURCES+cfg.slow_source] = 2;
       if (!keep)
         for (int unsigned h = 0; h < SLOTS; h++) begin
-          slot_value[h] = new[num_cells];
+          slot_value[h]   = new[num_cells];
           slot_unknown[h] = new[num_cells];
           for (int unsigned y = 0; y < num_cells; y++) slot_unknown[h][y] = 1;
         end
@@ -282,7 +282,7 @@ package sbr_lbist_model_pkg;
 
     function void set_all_unknown();
       for (int unsigned y = 0; y < num_cells; y++) begin
-        slot_value[head][y] = 0;
+        slot_value[head][y]   = 0;
         slot_unknown[head][y] = 1;
       end
     endfunction
@@ -308,7 +308,7 @@ package sbr_lbist_model_pkg;
       copy.fault = fault;
       copy.extra = extra;
       for (int unsigned h = 0; h < SLOTS; h++) begin
-        copy.slot_value[h] = slot_value[h];
+        copy.slot_value[h]   = slot_value[h];
         copy.slot_unknown[h] = slot_unknown[h];
       end
       copy.slot_edge = slot_edge;
@@ -385,23 +385,23 @@ package sbr_lbist_model_pkg;
       end
       case (func[y])
         FUNC_BUF: begin
-          value = v[0];
+          value   = v[0];
           unknown = u[0];
         end
         FUNC_INV: begin
-          value = !v[0];
+          value   = !v[0];
           unknown = u[0];
         end
         FUNC_AND: begin
-          value = a;
+          value   = a;
           unknown = any_unknown && !any_known_0;
         end
         FUNC_OR: begin
-          value = o;
+          value   = o;
           unknown = any_unknown && !any_known_1;
         end
         default: begin
-          value = x;
+          value   = x;
           unknown = any_unknown;
         end
       endcase
@@ -412,15 +412,15 @@ package sbr_lbist_model_pkg;
       bit u;
       case (fault[y])
         FAULT_SA0: begin
-          value = 0;
+          value   = 0;
           unknown = 0;
         end
         FAULT_SA1: begin
-          value = 1;
+          value   = 1;
           unknown = 0;
         end
         FAULT_X: begin
-          value = 0;
+          value   = 0;
           unknown = 1;
         end
         FAULT_STR, FAULT_STF: begin
@@ -433,7 +433,7 @@ package sbr_lbist_model_pkg;
             if (!u && v != rise) decided = 1;
           end
           // slow to rise: 1 only if every value was 1; slow to fall: 0 only if every value was 0
-          value = decided ? !rise : rise;
+          value   = decided ? !rise : rise;
           unknown = !decided && any_unknown;
         end
         default: functional(y, when, value, unknown);
@@ -464,16 +464,16 @@ package sbr_lbist_model_pkg;
 
       if (held_before || held_reset) begin
         for (int unsigned y = 0; y < num_cells; y++) begin
-          slot_value[to][y] = 0;
+          slot_value[to][y]   = 0;
           slot_unknown[to][y] = 0;
         end
         change = 1;
       end else if (clk_en && scan_en) begin
         for (int unsigned c = 0; c < num_chains; c++) begin
-          slot_value[to][offset[c]] = chain_si[c];
+          slot_value[to][offset[c]]   = chain_si[c];
           slot_unknown[to][offset[c]] = chain_si_unknown[c];
           for (int unsigned q = 1; q < length[c]; q++) begin
-            slot_value[to][offset[c]+q] = slot_value[from][offset[c]+q-1];
+            slot_value[to][offset[c]+q]   = slot_value[from][offset[c]+q-1];
             slot_unknown[to][offset[c]+q] = slot_unknown[from][offset[c]+q-1];
           end
         end
@@ -483,7 +483,7 @@ package sbr_lbist_model_pkg;
           bit v;
           bit u;
           captured(y, t, v, u);
-          slot_value[to][y] = v;
+          slot_value[to][y]   = v;
           slot_unknown[to][y] = u;
         end
         change = 1;
@@ -614,9 +614,9 @@ package sbr_lbist_model_pkg;
       misr_pending = 0;
       chain_shift_due.delete();
       window_start = -1;
-      window_end = -1;
-      start_cycle = 0;
-      run_cycles = 0;
+      window_end   = -1;
+      start_cycle  = 0;
+      run_cycles   = 0;
     endfunction
 
     function logic [63:0] masked();
@@ -689,7 +689,7 @@ package sbr_lbist_model_pkg;
       if (capture) hub_event[first-1] = EVENT_CAPTURE;
       for (int unsigned k = 0; k < length; k++) begin
         hub_event[first+k] = EVENT_SHIFT;
-        hub_bit[first+k] = bits[k];
+        hub_bit[first+k]   = bits[k];
       end
       hub_event[update_cycle] = EVENT_UPDATE;
       bank = '0;
@@ -700,7 +700,7 @@ package sbr_lbist_model_pkg;
       advance(update_cycle + 2);
       if (window_start == update_cycle + 2) advance(window_end + 1);
       for (int unsigned k = 0; k < fields.warmup + LBM_DEPTH && k < LBM_MAX_BITS; k++)
-        bank_unknown[k] = 1'b1;
+      bank_unknown[k] = 1'b1;
     endfunction
 
     // result of an op as the state stands in its update cycle
@@ -833,15 +833,15 @@ package sbr_lbist_model_pkg;
       misr_on = 0;
       done = 0;
       if (rel < 0) return;
-      group = rel / period;
+      group  = rel / period;
       offset = rel % period;
       if (group > fields.patterns || (group == fields.patterns && offset > span)) begin
-        low = 1;
+        low  = 1;
         done = rel > longint'(fields.patterns) * period + span + 1;
         return;
       end
       if (offset <= span) begin
-        shift = (offset % fields.rate) == 0;
+        shift   = (offset % fields.rate) == 0;
         misr_on = shift && group > 0;
         return;
       end
@@ -902,7 +902,7 @@ package sbr_lbist_model_pkg;
       if (event_kind != 0 && mode == MODE_SCAN && !dat_busy) begin
         case (event_kind)
           EVENT_CAPTURE: begin
-            generator = '0;
+            generator   = '0;
             shift_count = 0;
             commit_open = 1;
           end
@@ -989,7 +989,7 @@ package sbr_lbist_model_pkg;
             pulse = (k % fields.interval) == 0 && (k / fields.interval) < fields.pulses;
           end
           clk_en = shift || pulse;
-          state = in_window ? LBM_STATE_WINDOW : LBM_STATE_SCAN;
+          state  = in_window ? LBM_STATE_WINDOW : LBM_STATE_SCAN;
           if (in_window && t == window_end) pattern_count++;
         end
         MODE_HOLD: begin
@@ -1007,7 +1007,7 @@ package sbr_lbist_model_pkg;
           (window_start >= 0 && t >= window_start - 1 && t <= window_end);
       if (mode == MODE_SCAN && window_end >= 0 && t > window_end) begin
         window_start = -1;
-        window_end = -1;
+        window_end   = -1;
       end
       chain_si = test_mode ? lbm_phase_shift(generator_before) : 64'h0;
       for (int unsigned i = num_chains; i < LBM_MAX_CHAINS; i++) chain_si[i] = 1'b0;

@@ -72,15 +72,17 @@ module tb_lbist_model;
 
   function automatic void compare_cells(lbm_domain expected, string where);
     for (int unsigned c = 0; c < NUM_CHAINS; c++)
-      for (int unsigned q = 0; q < cfg.get_length(c); q++) begin
-        logic seen = u_domain.get_cell(c, q);
-        if (!expected.cell_unknown(c, q)) begin
-          checks++;
-          if (seen !== expected.get_cell(c, q))
-            fail($sformatf("%s chain %0d cell %0d is %b, expected %b", where, c, q, seen,
-                           expected.get_cell(c, q)));
-        end
+    for (int unsigned q = 0; q < cfg.get_length(c); q++) begin
+      logic seen = u_domain.get_cell(c, q);
+      if (!expected.cell_unknown(c, q)) begin
+        checks++;
+        if (seen !== expected.get_cell(c, q))
+          fail(
+              $sformatf(
+              "%s chain %0d cell %0d is %b, expected %b", where, c, q, seen, expected.get_cell(c, q)
+              ));
       end
+    end
   endfunction
 
   function automatic void check_counters(lbm_domain expected);
@@ -90,13 +92,21 @@ module tb_lbist_model;
         u_domain.clk_en_outside_test != expected.clk_en_outside_test ||
         u_domain.shifts_in_reset != expected.shifts_in_reset ||
         u_domain.held_reset != expected.held_reset)
-      fail($sformatf("counters %0d %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d",
-                     u_domain.shift_count, u_domain.capture_count,
-                     u_domain.scan_en_changes_clocked, u_domain.clk_en_outside_test,
-                     u_domain.shifts_in_reset, u_domain.held_reset, expected.shift_count,
-                     expected.capture_count, expected.scan_en_changes_clocked,
-                     expected.clk_en_outside_test, expected.shifts_in_reset,
-                     expected.held_reset));
+      fail($sformatf(
+           "counters %0d %0d %0d %0d %0d %0d, expected %0d %0d %0d %0d %0d %0d",
+           u_domain.shift_count,
+           u_domain.capture_count,
+           u_domain.scan_en_changes_clocked,
+           u_domain.clk_en_outside_test,
+           u_domain.shifts_in_reset,
+           u_domain.held_reset,
+           expected.shift_count,
+           expected.capture_count,
+           expected.scan_en_changes_clocked,
+           expected.clk_en_outside_test,
+           expected.shifts_in_reset,
+           expected.held_reset
+           ));
   endfunction
 
   function automatic void reconfigure();
@@ -129,7 +139,7 @@ module tb_lbist_model;
     for (int unsigned k = 0; k < MAX_LENGTH; k++) begin
       logic [NUM_CHAINS-1:0] si;
       for (int unsigned c = 0; c < NUM_CHAINS; c++)
-        si[c] = (k + cfg.get_length(c) >= MAX_LENGTH) ? bits[c][MAX_LENGTH-1-k] : 1'b0;
+      si[c] = (k + cfg.get_length(c) >= MAX_LENGTH) ? bits[c][MAX_LENGTH-1-k] : 1'b0;
       drive(1'b1, 1'b1, 1'b1, si);
     end
   endtask
@@ -138,12 +148,30 @@ module tb_lbist_model;
                                       string what);
     checks++;
     if (u_domain.get_cell(chain, position) !== value)
-      fail($sformatf("%s: chain %0d cell %0d is %b, expected %b", what, chain, position,
-                     u_domain.get_cell(chain, position), value));
+      fail($sformatf(
+           "%s: chain %0d cell %0d is %b, expected %b",
+           what,
+           chain,
+           position,
+           u_domain.get_cell(
+               chain, position
+           ),
+           value
+           ));
     if (reference.cell_unknown(chain, position) || reference.get_cell(chain, position) !== value)
-      fail($sformatf("%s: reference gives chain %0d cell %0d as %b (unknown %b), expected %b",
-                     what, chain, position, reference.get_cell(chain, position),
-                     reference.cell_unknown(chain, position), value));
+      fail($sformatf(
+           "%s: reference gives chain %0d cell %0d as %b (unknown %b), expected %b",
+           what,
+           chain,
+           position,
+           reference.get_cell(
+               chain, position
+           ),
+           reference.cell_unknown(
+               chain, position
+           ),
+           value
+           ));
   endfunction
 
   // random patterns, windows and rates against the reference
@@ -157,8 +185,8 @@ module tb_lbist_model;
       window($urandom_range(0, 3), $urandom_range(1, 4), intervals[$urandom_range(0, 3)]);
       if (pattern == 0) begin
         for (int unsigned c = 0; c < NUM_CHAINS; c++)
-          for (int unsigned q = 0; q < cfg.get_length(c); q++)
-            if (reference.cell_unknown(c, q)) fail("reference left a cell unknown after a load");
+        for (int unsigned q = 0; q < cfg.get_length(c); q++)
+        if (reference.cell_unknown(c, q)) fail("reference left a cell unknown after a load");
       end
     end
     check_counters(reference);
@@ -315,8 +343,11 @@ module tb_lbist_model;
     drive(1'b0, 1'b1, 1'b1, '0);
     drive(1'b0, 1'b0, 1'b0, '0);
     if (u_domain.clk_en_outside_test != 2 || u_domain.scan_en_changes_clocked == 0)
-      fail($sformatf("%0d clock enables outside test mode, %0d scan enable changes",
-                     u_domain.clk_en_outside_test, u_domain.scan_en_changes_clocked));
+      fail($sformatf(
+           "%0d clock enables outside test mode, %0d scan enable changes",
+           u_domain.clk_en_outside_test,
+           u_domain.scan_en_changes_clocked
+           ));
     check_counters(reference);
 
     // the wake rises: the reset is released and a load works again
@@ -348,9 +379,15 @@ module tb_lbist_model;
       @(posedge clk);
       if (monitor_misr && clk_en && scan_en) begin
         generator = lbm_gen_step(generator, 1'b0);
-        if (chain_si !== lbm_phase_shift(generator)[NUM_CHAINS-1:0])
-          fail($sformatf("chain shift %0d takes %b, expected %b", misr_shifts, chain_si,
-                         lbm_phase_shift(generator)[NUM_CHAINS-1:0]));
+        if (chain_si !== lbm_phase_shift(generator) [NUM_CHAINS-1:0])
+          fail($sformatf(
+               "chain shift %0d takes %b, expected %b",
+               misr_shifts,
+               chain_si,
+               lbm_phase_shift(
+                   generator
+               ) [NUM_CHAINS-1:0]
+               ));
         if (misr_shifts >= companion.fields.length)
           misr = lbm_misr_step(misr, lbm_fold(64'(chain_so), companion.masked()));
         misr_shifts++;
@@ -379,23 +416,27 @@ module tb_lbist_model;
     int unsigned index = 0;
     longint c = 3;
     if (companion.shift_cycles.size() != (f.patterns + 1) * f.length)
-      fail($sformatf("%0d shifts, expected %0d", companion.shift_cycles.size(),
-                     (f.patterns + 1) * f.length));
+      fail($sformatf(
+           "%0d shifts, expected %0d", companion.shift_cycles.size(), (f.patterns + 1) * f.length));
     if (companion.pulse_cycles.size() != f.patterns * f.pulses)
-      fail($sformatf("%0d pulses, expected %0d", companion.pulse_cycles.size(),
-                     f.patterns * f.pulses));
+      fail($sformatf(
+           "%0d pulses, expected %0d", companion.pulse_cycles.size(), f.patterns * f.pulses));
     for (int unsigned p = 0; p <= f.patterns; p++) begin
       for (int unsigned k = 0; k < f.length; k++) begin
         if (companion.shift_cycles[index] != c + k * f.rate)
-          fail($sformatf("shift %0d in cycle v + %0d, expected v + %0d", index,
-                         companion.shift_cycles[index], c + k * f.rate));
+          fail($sformatf(
+               "shift %0d in cycle v + %0d, expected v + %0d",
+               index,
+               companion.shift_cycles[index],
+               c + k * f.rate
+               ));
         index++;
       end
       if (p < f.patterns) begin
         longint a = c + (f.length - 1) * f.rate + 1;
         for (int unsigned k = 0; k < f.pulses; k++)
-          if (companion.pulse_cycles[p*f.pulses+k] != a + 1 + f.settle + k * f.interval)
-            fail($sformatf("pulse %0d of window %0d misplaced", k, p));
+        if (companion.pulse_cycles[p*f.pulses+k] != a + 1 + f.settle + k * f.interval)
+          fail($sformatf("pulse %0d of window %0d misplaced", k, p));
       end
       c = c + (f.length - 1) * f.rate + 2 * f.settle + (f.pulses - 1) * f.interval + 5;
     end
@@ -408,22 +449,22 @@ module tb_lbist_model;
   function automatic void isolate(int unsigned chain, int unsigned position);
     int unsigned target = cfg.index(chain, position);
     for (int unsigned c = 0; c < NUM_CHAINS; c++)
-      for (int unsigned q = 0; q < cfg.get_length(c); q++) begin
-        int unsigned y = cfg.index(c, q);
-        int unsigned source_chain[3];
-        int unsigned source_position[3];
-        bit uses = 0;
-        for (int unsigned k = 0; k < 3; k++) begin
-          int unsigned x = cfg.source_of(y, k);
-          if (k < cfg.sources[y] && x == target) begin
-            uses = 1;
-            x = y;
-          end
-          source_chain[k] = cfg.chain_of(x);
-          source_position[k] = x - cfg.offset[source_chain[k]];
+    for (int unsigned q = 0; q < cfg.get_length(c); q++) begin
+      int unsigned y = cfg.index(c, q);
+      int unsigned source_chain[3];
+      int unsigned source_position[3];
+      bit uses = 0;
+      for (int unsigned k = 0; k < 3; k++) begin
+        int unsigned x = cfg.source_of(y, k);
+        if (k < cfg.sources[y] && x == target) begin
+          uses = 1;
+          x = y;
         end
-        if (uses) cfg.set_function(c, q, cfg.func[y], source_chain, source_position, cfg.sources[y]);
+        source_chain[k] = cfg.chain_of(x);
+        source_position[k] = x - cfg.offset[source_chain[k]];
       end
+      if (uses) cfg.set_function(c, q, cfg.func[y], source_chain, source_position, cfg.sources[y]);
+    end
   endfunction
 
   // a logic BIST run planned by the model, replayed into the domain, the signature recomputed
@@ -450,8 +491,9 @@ module tb_lbist_model;
     companion.run_bist(started);
     check_schedule(started);
     if (companion.signature_unknown != 0)
-      fail($sformatf("signature unknown in bits %h with the unknown chain masked",
-                     companion.signature_unknown));
+      fail($sformatf(
+           "signature unknown in bits %h with the unknown chain masked", companion.signature_unknown
+           ));
     misr = '0;
     misr_shifts = 0;
     generator = companion.fields.seed;
@@ -493,8 +535,7 @@ module tb_lbist_model;
     write_field(LBM_FIELD_LENGTH, MAX_LENGTH);
     write_field(LBM_FIELD_WARMUP, 3);
     write_field(LBM_FIELD_SETTLE, 1);
-    if (companion.update(lbm_ctl_word(LBM_OP_START_SCAN, 0, 0), companion.now + 1) !=
-        LBM_RESULT_OK)
+    if (companion.update(lbm_ctl_word(LBM_OP_START_SCAN, 0, 0), companion.now + 1) != LBM_RESULT_OK)
       fail("START_SCAN refused");
     length = MAX_LENGTH + 3 + LBM_DEPTH;
     warmup = 3;
@@ -519,9 +560,16 @@ module tb_lbist_model;
       replay(first_chain_shift);
       for (int unsigned j = 0; j < MAX_LENGTH + LBM_DEPTH; j++) begin
         if (!clk_en || !scan_en) fail($sformatf("no chain shift %0d in cycle %0d", j, cycle));
-        if (chain_si !== lbm_phase_shift(stepped[j])[NUM_CHAINS-1:0])
-          fail($sformatf("chain shift %0d of pattern %0d takes %b, expected %b", j, pattern,
-                         chain_si, lbm_phase_shift(stepped[j])[NUM_CHAINS-1:0]));
+        if (chain_si !== lbm_phase_shift(stepped[j]) [NUM_CHAINS-1:0])
+          fail($sformatf(
+               "chain shift %0d of pattern %0d takes %b, expected %b",
+               j,
+               pattern,
+               chain_si,
+               lbm_phase_shift(
+                   stepped[j]
+               ) [NUM_CHAINS-1:0]
+               ));
         responses[j] = lbm_compact(64'(chain_so), companion.masked());
         replay(cycle + 1);
       end
@@ -531,8 +579,13 @@ module tb_lbist_model;
         if (pattern > 0 && companion.bank_unknown[k])
           fail($sformatf("bank bit %0d unknown in pattern %0d", k, pattern));
         if (!companion.bank_unknown[k] && companion.bank[k] !== responses[j])
-          fail($sformatf("bank bit %0d of pattern %0d: model %b, chain outputs %b", k, pattern,
-                         companion.bank[k], responses[j]));
+          fail($sformatf(
+               "bank bit %0d of pattern %0d: model %b, chain outputs %b",
+               k,
+               pattern,
+               companion.bank[k],
+               responses[j]
+               ));
         checks++;
       end
       replay(companion.now);
@@ -601,8 +654,8 @@ module tb_lbist_model;
     expect_op(LBM_OP_START_SCAN, LBM_FIELD_LENGTH, 0, LBM_RESULT_LENGTH, "START_SCAN, 4,132 bits");
     expect_op(LBM_OP_WRITE, LBM_FIELD_LENGTH, 4060, LBM_RESULT_OK, "length 4,060");
     expect_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, 0, LBM_RESULT_OK, "START_SCAN, 4,096 bits");
-    expect_capture(companion.now + 1, LBM_STATE_SCAN, LBM_RESULT_OK, 0,
-                   {24'h0, 1'b0, 4'(LBM_RESULT_OK), 3'(LBM_STATE_SCAN)}, "status in SCAN");
+    expect_capture(companion.now + 1, LBM_STATE_SCAN, LBM_RESULT_OK, 0, {
+                   24'h0, 1'b0, 4'(LBM_RESULT_OK), 3'(LBM_STATE_SCAN)}, "status in SCAN");
     expect_op(LBM_OP_WRITE, LBM_FIELD_SEED, 5, LBM_RESULT_BUSY, "WRITE in SCAN");
     expect_op(LBM_OP_START_BIST, LBM_FIELD_SEED, 0, LBM_RESULT_BUSY, "START_BIST in SCAN");
     begin
@@ -611,8 +664,8 @@ module tb_lbist_model;
       companion.data_commit(bits, 19, 1'b1, at);
     end
     expect_op(LBM_OP_NOP, LBM_FIELD_STATUS, 0, LBM_RESULT_BUSY, "NOP naming STATUS");
-    expect_capture(companion.now + 1, LBM_STATE_SCAN, LBM_RESULT_BUSY, 1,
-                   {3'b0, 13'd19, 8'h0, 1'b1, 4'(LBM_RESULT_BUSY), 3'(LBM_STATE_SCAN)},
+    expect_capture(companion.now + 1, LBM_STATE_SCAN, LBM_RESULT_BUSY, 1, {
+                   3'b0, 13'd19, 8'h0, 1'b1, 4'(LBM_RESULT_BUSY), 3'(LBM_STATE_SCAN)},
                    "status after a short commit");
     expect_op(LBM_OP_STOP, LBM_FIELD_SEED, 0, LBM_RESULT_OK, "STOP in SCAN");
     expect_capture(companion.now + 1, LBM_STATE_STOPPED, LBM_RESULT_OK, 1, 1, "STOPPED");
