@@ -60,7 +60,6 @@ sbr_domain_pkg::sbr_domain_cfg domain_cfg[NUM_HUBS];
 bit lbist_follow[NUM_HUBS] = '{default: 1'b0};
 longint lbist_now[NUM_HUBS] = '{default: 0};
 int unsigned lbist_reset_age[NUM_HUBS] = '{default: 0};
-int unsigned lbist_reset_age_before[NUM_HUBS] = '{default: 0};
 bit lbist_pin_error[NUM_HUBS] = '{default: 1'b0};
 
 // control register as the model predicts it, shifted along with the segment
@@ -76,16 +75,9 @@ longint bits_compared[NUM_HUBS] = '{default: 0};
 
 // power inputs as the companion's synchronizers pass them on
 bit wake_seen[NUM_HUBS] = '{default: 1'b0};
-longint wake_change_cycle[NUM_HUBS];
-bit wake_change_pending[NUM_HUBS] = '{default: 1'b0};
 longint wake_fall_cycle[NUM_HUBS] = '{default: -1};
 bit abort_open[NUM_HUBS] = '{default: 1'b0};
 
-// The specification does not say whether the generator takes the steps it had already begun for
-// chain shifts that a STOP, EXIT or power abort cancels, so the chain inputs are not compared
-// from such a stop until a start loads the generator again.
-bit generator_open[NUM_HUBS] = '{default: 1'b0};
-longint generator_known_from[NUM_HUBS] = '{default: -1};
 longint abort_latency[NUM_HUBS] = '{default: -1};
 
 // data commits, taken by the model at their update pulse
@@ -125,10 +117,11 @@ function automatic void lbist_follow_start(int unsigned h, sbr_domain_pkg::sbr_d
   domain_cfg[h] = cfg;
   lbist_ref[h] = new(lbist_chains(h), cfg);
   // the model's time starts here rather than at cycle 0, so that it does not step through the
-  // whole bring-up
-  lbist_ref[h].now = lbist_now[h];
-  lbist_ref[h].set_awake(domain_wake[h] === 1'b1, lbist_now[h]);
-  lbist_ref[h].reset(lbist_now[h]);
+  // whole bring-up, and its reset lies two cycles back, as the companion's is long past
+  lbist_ref[h].now = lbist_now[h] - 3;
+  lbist_ref[h].set_awake(domain_wake[h] === 1'b1, lbist_now[h] - 2);
+  lbist_ref[h].reset(lbist_now[h] - 2);
+  lbist_ref[h].advance(lbist_now[h]);
   wake_seen[h] = domain_wake[h] === 1'b1;
   ctl_shadow[h] = 'x;
   lbist_follow[h] = 1'b1;
@@ -146,10 +139,6 @@ function automatic void lbist_compare_pins(int unsigned h);
   logic [63:0] width_mask = (lbist_chains(h) == 64) ? '1 : (64'(1) << lbist_chains(h)) - 1;
   logic [63:0] si = lbist_chain_si(h) & width_mask;
   pins_compared[h]++;
-  if (generator_open[h] && generator_known_from[h] >= 0 && lbist_now[h] >= generator_known_from[h])
-    generator_open[h] = 1'b0;
-  if (generator_open[h]) width_mask = '0;
-  si &= width_mask;
   if (lbist_test_mode[h] !== m.test_mode || lbist_scan_en[h] !== m.scan_en ||
       lbist_clk_en[h] !== m.clk_en || lbist_dat_busy[h] !== m.dat_busy ||
       si !== (m.chain_si & width_mask)) begin
@@ -180,7 +169,6 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
   longint t;
   lbist_now[h]++;
   t = lbist_now[h];
-  lbist_reset_age_before[h] = lbist_reset_age[h];
   lbist_reset_age[h] = (rst_n === 1'b1) ? 0 : lbist_reset_age[h] + 1;
 
   // outputs low from the second cycle of reset
@@ -222,35 +210,37 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
   // reset held through this cycle's edge
   if (rst_n !== 1'b1) begin
     lbist_ref[h].reset(t);
-    generator_open[h] = 1'b0;
+    if (abort_open[h]) begin
+      abort_open[h] = 1'b0;
+      lbist_ref[h].set_awake(1'b0, lbist_ref[h].now + 1);
+    end
     ctl_shadow[h] = 'x;
     dat_open[h] = 1'b0;
     return;
   end
 
-  // a change of the power inputs reaches the companion after its synchronizers
+  // A change of the power inputs reaches the companion after its synchronizers. A fall in test
+  // mode may take up to 64 cycles to stop the companion, and the signature keeps every chain
+  // shift up to the stop, so the model takes the abort in the cycle test mode falls at the pins.
   if (domain_wake[h] !== wake_seen[h]) begin
     wake_seen[h] = domain_wake[h] === 1'b1;
-    wake_change_cycle[h] = t + SYNC_STAGES;
-    wake_change_pending[h] = 1'b1;
+    abort_open[h] = 1'b0;
     if (!wake_seen[h]) begin
       wake_fall_cycle[h] = t;
-      abort_open[h] = lbist_test_mode[h] === 1'b1;
-      if (lbist_ref[h].state inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN}) begin
-        generator_open[h] = 1'b1;
-        generator_known_from[h] = -1;
-      end
       abort_latency[h] = -1;
+      abort_open[h] = lbist_test_mode[h] === 1'b1 || lbist_ref[h].test_mode;
     end
+    if (!abort_open[h])
+      lbist_ref[h].set_awake(wake_seen[h], (lbist_ref[h].now < t + SYNC_STAGES) ?
+                             t + SYNC_STAGES : lbist_ref[h].now + 1);
   end
-  if (abort_open[h] && lbist_test_mode[h] !== 1'b1) begin
+  if (abort_open[h] && (lbist_test_mode[h] !== 1'b1 || sel_ctl === 1'b1 || sel_dat === 1'b1 ||
+                        t >= wake_fall_cycle[h] + ABORT_CYCLES_BOUND)) begin
     abort_open[h] = 1'b0;
     abort_latency[h] = t - wake_fall_cycle[h];
+    lbist_ref[h].set_awake(1'b0, (lbist_ref[h].now < t) ? t : lbist_ref[h].now + 1);
   end
-  if (wake_change_pending[h] && t >= wake_change_cycle[h]) begin
-    lbist_ref[h].set_awake(wake_seen[h], t);
-    wake_change_pending[h] = 1'b0;
-  end
+  if (abort_open[h]) return;
 
   // data commits are taken whole at their update pulse
   if (sel_dat === 1'b1) begin
@@ -275,12 +265,9 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
     dat_open[h] = 1'b0;
   end
 
-  // the pins in this cycle, except while a power abort may still be under way and in the
-  // first cycle after reset, where every output still holds its reset value
+  // the pins in this cycle
   if (lbist_ref[h].now < t) lbist_ref[h].advance(t);
-  if (lbist_ref[h].now == t && lbist_reset_age_before[h] == 0 &&
-      !(wake_fall_cycle[h] >= 0 && t <= wake_fall_cycle[h] + ABORT_CYCLES_BOUND + SYNC_STAGES))
-    lbist_compare_pins(h);
+  if (lbist_ref[h].now == t) lbist_compare_pins(h);
 
   // control register: capture from the model, shift, act at the update edge
   if (sel_ctl === 1'b1) begin
@@ -305,11 +292,6 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
     if (seg_update[h] === 1'b1) begin
       ctl_state_at_update[h] = lbist_ref[h].state;
       ctl_result[h] = lbist_ref[h].update(ctl_shadow[h], t);
-      if (ctl_shadow[h][38:36] inside {LBM_OP_STOP, LBM_OP_EXIT} &&
-          ctl_state_at_update[h] inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN}) begin
-        generator_open[h] = 1'b1;
-        generator_known_from[h] = -1;
-      end
       ctl_update_cycle[h] = t;
       ctl_updates[h]++;
       if (ctl_shadow[h][38:36] == LBM_OP_START_BIST && ctl_result[h] == LBM_RESULT_OK) begin
@@ -318,8 +300,6 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
         run_length[h] = lbist_ref[h].fields.length;
         run_masked[h] = {lbist_ref[h].fields.mask_hi, lbist_ref[h].fields.mask_lo};
         for (int i = lbist_chains(h); i < 64; i++) run_masked[h][i] = 1'b1;
-        // the chain inputs of cycle v + 1 still show the generator before the start
-        if (generator_open[h]) generator_known_from[h] = t + 2;
         run_shifts[h].delete();
         run_pulses[h].delete();
       end
@@ -533,7 +513,7 @@ function automatic logic [31:0] predict_signature(int unsigned h, sbr_domain_pkg
                               fields.mask_lo, fields.mask_hi};
   longint t = 0;
   m.reset(t);
-  m.set_awake(1'b1, t + 1);
+  m.set_awake(1'b1, t + 2);
   for (int f = 0; f < 10; f++) begin
     t += 64;
     if (f == LBM_FIELD_MASK_HI && lbist_chains(h) <= 32) continue;
@@ -1237,6 +1217,11 @@ task automatic power_case(int unsigned h, bit by_good, bit in_window, string wha
   expect_status(h, status, LBM_STATE_ABORTED, LBM_RESULT_OK, what);
   if (!domain_held(h)) fail($sformatf("%s: domain not held in reset after the abort", what));
   lbist_read(h, LBM_FIELD_SIGNATURE, signature, status);
+  if (signature !== pin_misr[h])
+    fail($sformatf("%s: SIGNATURE %08h, %08h from the chain shifts that reached the domain", what,
+                   signature, pin_misr[h]));
+  if (abort_latency[h] < 0 || abort_latency[h] > ABORT_CYCLES_BOUND)
+    fail($sformatf("%s: test mode fell %0d cycles after the power input", what, abort_latency[h]));
   note($sformatf("%s: PATTERN_COUNT %0d and SIGNATURE %08h held, test mode fell %0d cycles after the power input",
                  what, count, signature, abort_latency[h]));
 endtask
