@@ -202,7 +202,8 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
       end
       run_shifts[h].push_back(t - run_start[h]);
     end
-    if (lbist_clk_en[h] === 1'b1 && lbist_scan_en[h] !== 1'b1) run_pulses[h].push_back(t - run_start[h]);
+    if (lbist_clk_en[h] === 1'b1 && lbist_scan_en[h] !== 1'b1)
+      run_pulses[h].push_back(t - run_start[h]);
   end
 
   if (!lbist_follow[h]) return;
@@ -419,7 +420,8 @@ endtask
 // the domain saw no scan enable change on a clock edge, no clock outside test mode and no shift
 // while held in reset
 function automatic void check_domain_counters(int unsigned h, string what);
-  int unsigned changes = (h == 1) ? domain1.scan_en_changes_clocked : domain2.scan_en_changes_clocked;
+  int unsigned changes = (h == 1) ? domain1.scan_en_changes_clocked :
+      domain2.scan_en_changes_clocked;
   int unsigned outside = (h == 1) ? domain1.clk_en_outside_test : domain2.clk_en_outside_test;
   int unsigned held = (h == 1) ? domain1.shifts_in_reset : domain2.shifts_in_reset;
   if (changes != 0 || outside != 0 || held != 0)
@@ -480,10 +482,12 @@ task automatic lbist_set_fields(int unsigned h, lbm_config_t fields);
   logic [7:0] status;
   lbm_config_t now = lbist_written[h];
   if (fields.seed != now.seed) lbist_write(h, LBM_FIELD_SEED, fields.seed, captured);
-  if (fields.patterns != now.patterns) lbist_write(h, LBM_FIELD_PATTERNS, fields.patterns, captured);
+  if (fields.patterns != now.patterns)
+    lbist_write(h, LBM_FIELD_PATTERNS, fields.patterns, captured);
   if (fields.length != now.length) lbist_write(h, LBM_FIELD_LENGTH, fields.length, captured);
   if (fields.pulses != now.pulses) lbist_write(h, LBM_FIELD_PULSES, fields.pulses, captured);
-  if (fields.interval != now.interval) lbist_write(h, LBM_FIELD_INTERVAL, fields.interval, captured);
+  if (fields.interval != now.interval)
+    lbist_write(h, LBM_FIELD_INTERVAL, fields.interval, captured);
   if (fields.settle != now.settle) lbist_write(h, LBM_FIELD_SETTLE, fields.settle, captured);
   if (fields.rate != now.rate) lbist_write(h, LBM_FIELD_RATE, fields.rate, captured);
   if (fields.warmup != now.warmup) lbist_write(h, LBM_FIELD_WARMUP, fields.warmup, captured);
@@ -505,7 +509,8 @@ function automatic longint run_time(lbm_config_t fields);
 endfunction
 
 // an undisturbed run of a fresh model on this description, for signatures to compare against
-function automatic logic [31:0] predict_signature(int unsigned h, sbr_domain_pkg::sbr_domain_cfg cfg,
+function automatic logic [31:0] predict_signature(int unsigned h,
+                                                  sbr_domain_pkg::sbr_domain_cfg cfg,
                                                   lbm_config_t fields, output logic [31:0] unknown);
   lbm_lbist m = new(lbist_chains(h), cfg);
   logic [31:0] values[10] = '{fields.seed, fields.patterns, fields.length, fields.pulses,
@@ -561,14 +566,18 @@ function automatic longint check_schedule(int unsigned h, lbm_config_t fields, s
   end
   if (run_shifts[h] != expect_shifts) begin
     int unsigned k = 0;
-    while (k < run_shifts[h].size() && k < expect_shifts.size() && run_shifts[h][k] == expect_shifts[k]) k++;
+    while (k < run_shifts[h].size() && k < expect_shifts.size() &&
+           run_shifts[h][k] == expect_shifts[k])
+      k++;
     fail($sformatf("%s: hub %0d chain shift %0d in cycle v + %0d, expected v + %0d (%0d shifts)", what,
                    h, k, (k < run_shifts[h].size()) ? run_shifts[h][k] : -1,
                    (k < expect_shifts.size()) ? expect_shifts[k] : -1, run_shifts[h].size()));
   end
   if (run_pulses[h] != expect_pulses) begin
     int unsigned k = 0;
-    while (k < run_pulses[h].size() && k < expect_pulses.size() && run_pulses[h][k] == expect_pulses[k]) k++;
+    while (k < run_pulses[h].size() && k < expect_pulses.size() &&
+           run_pulses[h][k] == expect_pulses[k])
+      k++;
     fail($sformatf("%s: hub %0d capture pulse %0d in cycle v + %0d, expected v + %0d (%0d pulses)", what,
                    h, k, (k < run_pulses[h].size()) ? run_pulses[h][k] : -1,
                    (k < expect_pulses.size()) ? expect_pulses[k] : -1, run_pulses[h].size()));
@@ -613,7 +622,8 @@ task automatic lbist_run(int unsigned h, lbm_config_t fields, string what,
   if (count != fields.patterns)
     fail($sformatf("%s: hub %0d PATTERN_COUNT %0d after the run, expected %0d", what, h, count,
                    fields.patterns));
-  if (lbist_test_mode[h] !== 1'b1) fail($sformatf("%s: hub %0d test mode not held in DONE", what, h));
+  if (lbist_test_mode[h] !== 1'b1)
+    fail($sformatf("%s: hub %0d test mode not held in DONE", what, h));
 endtask
 
 task automatic lbist_exit(int unsigned h, string what);
@@ -805,7 +815,8 @@ task automatic test_lbist_faults();
                                            good_run, good));
       domain_cfg[h].set_fault(chain, position, kinds[i], 1);
       domain_configure(h);
-      lbist_run(h, fields, $sformatf("%s on chain %0d cell %0d", what, chain, position), signature, cycles);
+      lbist_run(h, fields, $sformatf("%s on chain %0d cell %0d", what, chain, position), signature,
+                cycles);
       if (signature === good_run)
         fail($sformatf("%s: signature %08h unchanged by the fault", what, signature));
       if (signature !== faulty)
@@ -1171,7 +1182,8 @@ task automatic test_lbist_refusals();
   lbist_read(HUB, LBM_FIELD_PATTERNS, value, status);
   expect_status(HUB, status, status_state(status) == LBM_STATE_WINDOW ? LBM_STATE_WINDOW :
                 LBM_STATE_BIST, LBM_RESULT_BUSY, "START_SCAN while running");
-  if (value !== fields.patterns) fail($sformatf("refusals: PATTERNS %0d after a refused write", value));
+  if (value !== fields.patterns)
+    fail($sformatf("refusals: PATTERNS %0d after a refused write", value));
   wait_run_end(HUB, fields, "refusals");
   void'(check_schedule(HUB, fields, "refusals"));
   check_signature(HUB, "refusals", signature);
@@ -1195,7 +1207,9 @@ task automatic power_case(int unsigned h, bit by_good, bit in_window, string wha
     waited++;
   end
   if (in_window) while (lbist_scan_en[h] !== 1'b0) @(posedge clk_ref);
-  else while (!(lbist_scan_en[h] === 1'b1 && run_shifts[h].size() % fields.length > 4)) @(posedge clk_ref);
+  else
+    while (!(lbist_scan_en[h] === 1'b1 && run_shifts[h].size() % fields.length > 4))
+      @(posedge clk_ref);
   if (by_good) drive_power(h, 1'b0);
   else if (h == 1) power1.set_wake(1'b0);
   else power2.set_wake(1'b0);
@@ -1252,7 +1266,8 @@ task automatic test_lbist_power_off();
   domain_sleep(HUB);
   lbist_read(HUB, LBM_FIELD_SIGNATURE, value, status);
   expect_status(HUB, status, LBM_STATE_ABORTED, LBM_RESULT_OK, "power-off request in DONE");
-  if (value !== signature) fail($sformatf("power-off in DONE: SIGNATURE %08h, before %08h", value, signature));
+  if (value !== signature)
+    fail($sformatf("power-off in DONE: SIGNATURE %08h, before %08h", value, signature));
   if (abort_latency[HUB] < 0 || abort_latency[HUB] > ABORT_CYCLES_BOUND)
     fail($sformatf("power-off in DONE: test mode fell %0d cycles after the request", abort_latency[HUB]));
 
@@ -1342,7 +1357,8 @@ task automatic test_lbist_limits();
   lbist_op(HUB, LBM_OP_STOP, LBM_FIELD_SIGNATURE, captured);
   lbist_read(HUB, LBM_FIELD_SIGNATURE, value, status);
   expect_status(HUB, status, LBM_STATE_DONE, LBM_RESULT_OK, "STOP in DONE");
-  if (value !== signature) fail($sformatf("STOP in DONE: SIGNATURE %08h, before %08h", value, signature));
+  if (value !== signature)
+    fail($sformatf("STOP in DONE: SIGNATURE %08h, before %08h", value, signature));
   lbist_wrap_up("limits");
 endtask
 
