@@ -77,7 +77,6 @@ longint bits_compared[NUM_HUBS] = '{default: 0};
 bit wake_seen[NUM_HUBS] = '{default: 1'b0};
 longint wake_fall_cycle[NUM_HUBS] = '{default: -1};
 bit abort_open[NUM_HUBS] = '{default: 1'b0};
-
 longint abort_latency[NUM_HUBS] = '{default: -1};
 
 // data commits, taken by the model at their update pulse
