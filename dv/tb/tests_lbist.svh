@@ -310,10 +310,39 @@ endfunction
 always @(negedge clk1) lbist_watch(1, rst1_n);
 always @(negedge clk2) lbist_watch(2, rst2_n);
 
+// The control and run tasks are called from many places. Each call hands its arguments to one
+// serving process, as the apb tasks do, so that the open simulator compiles each body once.
+bit ctl_req = 1'b0;
+int unsigned ctl_req_hub;
+logic [CTL_BITS-1:0] ctl_req_word;
+string ctl_req_what;
+logic [CTL_BITS-1:0] ctl_req_captured;
+bit ctl_req_ok;
+
+task automatic lbist_ctl(int unsigned h, logic [CTL_BITS-1:0] word, string what,
+                         output logic [CTL_BITS-1:0] captured, output bit ok);
+  while (ctl_req) @(ctl_req);
+  ctl_req_hub = h;
+  ctl_req_word = word;
+  ctl_req_what = what;
+  ctl_req = 1'b1;
+  while (ctl_req) @(ctl_req);
+  captured = ctl_req_captured;
+  ok = ctl_req_ok;
+endtask
+
+initial begin
+  forever begin
+    while (!ctl_req) @(ctl_req);
+    serve_ctl(ctl_req_hub, ctl_req_word, ctl_req_what, ctl_req_captured, ctl_req_ok);
+    ctl_req = 1'b0;
+  end
+end
+
 // control words through packets: a load of one chunk, a commit of 40 bits with capture and a
 // read of the captured chunk; the captured word is what the hub read from the segment, and the
 // commit monitor has checked it against the model bit by bit
-task automatic lbist_ctl(int unsigned h, logic [CTL_BITS-1:0] word, string what,
+task automatic serve_ctl(int unsigned h, logic [CTL_BITS-1:0] word, string what,
                          output logic [CTL_BITS-1:0] captured, output bit ok);
   word_t data[$];
   word_t cmd[$];
@@ -600,8 +629,35 @@ task automatic check_signature(int unsigned h, string what, output logic [31:0] 
                    what, h, signature, pin_misr[h]));
 endtask
 
-// a run from its start to its signature, with the schedule checked; returns the signature
+bit run_req = 1'b0;
+int unsigned run_req_hub;
+lbm_config_t run_req_fields;
+string run_req_what;
+logic [31:0] run_req_signature;
+longint run_req_cycles;
+
 task automatic lbist_run(int unsigned h, lbm_config_t fields, string what,
+                         output logic [31:0] signature, output longint cycles);
+  while (run_req) @(run_req);
+  run_req_hub = h;
+  run_req_fields = fields;
+  run_req_what = what;
+  run_req = 1'b1;
+  while (run_req) @(run_req);
+  signature = run_req_signature;
+  cycles = run_req_cycles;
+endtask
+
+initial begin
+  forever begin
+    while (!run_req) @(run_req);
+    serve_run(run_req_hub, run_req_fields, run_req_what, run_req_signature, run_req_cycles);
+    run_req = 1'b0;
+  end
+end
+
+// a run from its start to its signature, with the schedule checked; returns the signature
+task automatic serve_run(int unsigned h, lbm_config_t fields, string what,
                          output logic [31:0] signature, output longint cycles);
   logic [7:0] status;
   logic [31:0] count;
