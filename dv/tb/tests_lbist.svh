@@ -62,8 +62,10 @@ longint lbist_now[NUM_HUBS] = '{default: 0};
 int unsigned lbist_reset_age[NUM_HUBS] = '{default: 0};
 bit lbist_pin_error[NUM_HUBS] = '{default: 1'b0};
 
-// control register as the model predicts it, shifted along with the segment
+// control register as the model predicts it, shifted along with the segment; a separate mask
+// marks the bits it can predict, because the open simulator has no unknown value
 logic [CTL_BITS-1:0] ctl_shadow[NUM_HUBS];
+logic [CTL_BITS-1:0] ctl_known[NUM_HUBS] = '{default: '0};
 bit ctl_error[NUM_HUBS] = '{default: 1'b0};
 logic [CTL_BITS-1:0] ctl_expected[NUM_HUBS];
 longint ctl_update_cycle[NUM_HUBS];
@@ -122,7 +124,7 @@ function automatic void lbist_follow_start(int unsigned h, sbr_domain_pkg::sbr_d
   lbist_ref[h].reset(lbist_now[h] - 2);
   lbist_ref[h].advance(lbist_now[h]);
   wake_seen[h] = domain_wake[h] === 1'b1;
-  ctl_shadow[h] = 'x;
+  ctl_known[h] = '0;
   lbist_follow[h] = 1'b1;
 endfunction
 
@@ -214,7 +216,7 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
       abort_open[h] = 1'b0;
       lbist_ref[h].set_awake(1'b0, lbist_ref[h].now + 1);
     end
-    ctl_shadow[h] = 'x;
+    ctl_known[h] = '0;
     dat_open[h] = 1'b0;
     return;
   end
@@ -273,21 +275,20 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
   if (sel_ctl === 1'b1) begin
     if (seg_capture[h] === 1'b1) begin
       ctl_expected[h] = lbist_ref[h].capture(t);
-      // signature bits that depend on an unknown cell are not compared
-      if (lbist_ref[h].read_field == LBM_FIELD_SIGNATURE) begin
-        for (int k = 0; k < 32; k++)
-          if (lbist_ref[h].signature_unknown[k]) ctl_expected[h][k] = 1'bx;
-      end
       ctl_shadow[h] = ctl_expected[h];
+      // signature bits that depend on an unknown cell are not compared
+      ctl_known[h] = '1;
+      if (lbist_ref[h].read_field == LBM_FIELD_SIGNATURE) ctl_known[h][31:0] = ~lbist_ref[h].signature_unknown;
     end
     if (seg_shift[h] === 1'b1) begin
-      if (ctl_shadow[h][0] !== 1'bx && lbist_ctl_tdo[h] !== ctl_shadow[h][0] && !ctl_error[h]) begin
+      if (ctl_known[h][0] && lbist_ctl_tdo[h] !== ctl_shadow[h][0] && !ctl_error[h]) begin
         ctl_error[h] = 1'b1;
         fail($sformatf("companion of hub %0d: control segment out %b, model %b; captured word %010h expected",
                        h, lbist_ctl_tdo[h], ctl_shadow[h][0], ctl_expected[h]));
       end
-      if (ctl_shadow[h][0] !== 1'bx) bits_compared[h]++;
+      if (ctl_known[h][0]) bits_compared[h]++;
       ctl_shadow[h] = {seg_tdi[h], ctl_shadow[h][CTL_BITS-1:1]};
+      ctl_known[h] = {1'b1, ctl_known[h][CTL_BITS-1:1]};
     end
     if (seg_update[h] === 1'b1) begin
       ctl_state_at_update[h] = lbist_ref[h].state;
