@@ -98,6 +98,7 @@ package sbr_model_pkg;
   seg_bits_t seg_shift_reg[MODEL_MAX_HUBS][MODEL_MAX_SEGS];
   seg_bits_t seg_update_reg[MODEL_MAX_HUBS][MODEL_MAX_SEGS];
   int unsigned seg_updates[MODEL_MAX_HUBS][MODEL_MAX_SEGS];
+  bit seg_busy[MODEL_MAX_HUBS][MODEL_MAX_SEGS];
 
   // helpers for packets
   function automatic word_t cmd_header(int unsigned hop, int unsigned opcode, int unsigned length,
@@ -160,6 +161,7 @@ package sbr_model_pkg;
       hw_up_tx_up[h] = 1'b0;
       hw_dn_locked[h] = 1'b0;
       hw_dn_tx_up[h] = 1'b0;
+      for (int s = 0; s < MODEL_MAX_SEGS; s++) seg_busy[h][s] = 1'b0;
     end
   endfunction
 
@@ -244,6 +246,11 @@ package sbr_model_pkg;
 
   function automatic void model_set_pwr_good(int unsigned hub, bit value);
     hw_pwr_good[hub] = value;
+  endfunction
+
+  // i_seg_busy of one segment as the test expects it when the hub decides the next commit
+  function automatic void model_set_seg_busy(int unsigned hub, int unsigned seg, bit value);
+    seg_busy[hub][seg] = value;
   endfunction
 
   function automatic void model_set_running(int unsigned hub, bit value);
@@ -649,7 +656,7 @@ package sbr_model_pkg;
 
     if (is_state_changing(opcode)) begin
       if (seq_t'(seq) == seq_expected[hub]) begin
-        if (opcode == OP_SHIFT_COMMIT && commit_busy[hub]) begin
+        if (opcode == OP_SHIFT_COMMIT && (commit_busy[hub] || commit_seg_busy(hub, cmd))) begin
           rsp.push_back(rsp_header(cfg_hub_id[hub], RSP_BUSY, 0, seq, 0));
           return;
         end
@@ -677,6 +684,13 @@ package sbr_model_pkg;
     else code = predict_code(hub, cmd);
     rsp.push_back(rsp_header(cfg_hub_id[hub], code, payload.size(), seq, 0));
     foreach (payload[i]) rsp.push_back(payload[i]);
+  endfunction
+
+  // a busy segment refuses the commit after the range check of the segment
+  function automatic bit commit_seg_busy(int unsigned hub, word_t cmd[$]);
+    int unsigned arg = hdr_arg(cmd[0]);
+    int unsigned segment = arg[ARG_SEG_W-1:0];
+    return segment < cfg_num_segs[hub] && seg_busy[hub][segment];
   endfunction
 
   // outcome of a state-changing command or a load without applying it
