@@ -2995,6 +2995,7 @@ module tb_chain;
   `include "tests_shift.svh"
   `include "tests_mem.svh"
   `include "tests_lbist.svh"
+  `include "tests_lbist_scan.svh"
 
   // test selection
 
@@ -3061,10 +3062,12 @@ module tb_chain;
         bit found_shift;
         bit found_mem;
         bit found_lbist;
+        bit found_scan;
         run_shift_test(test_name, found_shift);
         if (!found_shift) run_mem_test(test_name, found_mem);
         if (!found_shift && !found_mem) run_lbist_test(test_name, found_lbist);
-        if (found_shift || found_mem || found_lbist) begin
+        if (!found_shift && !found_mem && !found_lbist) run_scan_test(test_name, found_scan);
+        if (found_shift || found_mem || found_lbist || found_scan) begin
         end else if (test_name.len() > 6 && test_name.substr(0, 5) == "noise_") begin
           noise_seed = test_name.substr(6, test_name.len() - 1).atoi();
           noise_commands = (soak > 0) ? soak : 100;
