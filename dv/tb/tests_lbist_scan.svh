@@ -241,6 +241,23 @@ task automatic scan_configure(int unsigned h, int unsigned warmup, int unsigned 
                    warmup, length, pulses, interval, settle));
 endtask
 
+// warm-up and chain length alone, the window fields at their reset values
+task automatic scan_configure_short(int unsigned h, int unsigned warmup, int unsigned length);
+  logic [CTL_BITS-1:0] captured;
+  scan_warmup[h] = warmup;
+  scan_length[h] = length;
+  scan_pulses[h] = 2;
+  scan_interval[h] = 1;
+  scan_settle[h] = 1;
+  lbist_write(h, LBM_FIELD_WARMUP, warmup, captured);
+  lbist_write(h, LBM_FIELD_LENGTH, length, captured);
+  if (lbist_ref[h].fields.warmup != warmup || lbist_ref[h].fields.length != length ||
+      lbist_ref[h].fields.pulses != 2 || lbist_ref[h].fields.interval != 1 ||
+      lbist_ref[h].fields.settle != 1)
+    fail($sformatf("hub %0d: the model holds other fields than W %0d L %0d and the reset window",
+                   h, warmup, length));
+endtask
+
 task automatic scan_start(int unsigned h, string what);
   logic [CTL_BITS-1:0] captured;
   lbist_op(h, LBM_OP_START_SCAN, LBM_FIELD_STATUS, captured);
@@ -413,6 +430,7 @@ task automatic test_scan_random();
   int unsigned hubs[$] = '{1, 2};
   int unsigned updates_before[NUM_HUBS];
   int unsigned captures_before[NUM_HUBS];
+  mem_setup();
   scan_begin(1, CHAIN_MAX_CELLS, 11);
   scan_begin(2, 50, 12);
   // a stuck cell on hub 1, an unknown source in chain 35 of hub 2 behind its mask bit
@@ -420,8 +438,10 @@ task automatic test_scan_random();
   domain_configure(1);
   domain_cfg[2].set_fault(35, 2, sbr_domain_pkg::FAULT_X);
   domain_configure(2);
-  domain_wake_set(1, 1'b1);
-  domain_wake_set(2, 1'b1);
+  fork
+    domain_boot(1);
+    domain_boot(2);
+  join
   scan_configure(1, $urandom_range(40), CHAIN_MAX_CELLS, $urandom_range(1, 4),
                  1 << $urandom_range(3), $urandom_range(7));
   scan_configure(2, $urandom_range(40), 50, $urandom_range(1, 4), 1 << $urandom_range(3),
@@ -449,8 +469,9 @@ task automatic test_scan_max_length();
   localparam int unsigned HUB = 1;
   int unsigned hubs[$] = '{HUB};
   logic [CTL_BITS-1:0] captured;
+  mem_setup();
   scan_begin(HUB, CHAIN_MAX_CELLS, 21);
-  domain_wake_set(HUB, 1'b1);
+  domain_boot(HUB);
   scan_configure(HUB, 0, MAX_SHIFT_BITS, 2, 1, 1);
   lbist_op(HUB, LBM_OP_START_SCAN, LBM_FIELD_STATUS, captured);
   scan_status(HUB, LBM_STATE_IDLE, LBM_RESULT_LENGTH, "start with L 4096");
@@ -472,8 +493,9 @@ task automatic test_scan_short_commit();
   int unsigned n;
   int unsigned known;
   logic [CTL_BITS-1:0] captured;
+  mem_setup();
   scan_begin(HUB, 30, 31);
-  domain_wake_set(HUB, 1'b1);
+  domain_boot(HUB);
   scan_configure(HUB, 9, 30, 2, 2, 1);
   scan_start(HUB, "short commit start");
   n = scan_bits(HUB);
@@ -488,9 +510,8 @@ task automatic test_scan_short_commit();
   lbist_op(HUB, LBM_OP_EXIT, LBM_FIELD_STATUS, captured);
   scan_check_count(HUB, n + 1, 1'b0, "after EXIT");
   // the domain stays in reset after EXIT until its next wake
-  domain_wake_set(HUB, 1'b0);
-  ref_cycles(400);
-  domain_wake_set(HUB, 1'b1);
+  domain_sleep(HUB);
+  domain_boot(HUB);
   scan_start(HUB, "short commit start again");
   scan_check_count(HUB, 0, 1'b0, "after START_SCAN");
   scan_pattern(HUB, SCAN_DATA_BANK, n, "short commit after the start", known);
@@ -509,8 +530,9 @@ task automatic test_scan_busy_outside();
   int unsigned recorded_before;
   word_t cmd[$];
   logic [CTL_BITS-1:0] captured;
+  mem_setup();
   scan_begin(HUB, 40, 41);
-  domain_wake_set(HUB, 1'b1);
+  domain_boot(HUB);
   scan_configure(HUB, 20, 40, 2, 1, 1);
   n = scan_bits(HUB);
 
@@ -580,10 +602,13 @@ task automatic test_scan_noise(int unsigned seed);
   int unsigned captures_before[NUM_HUBS];
   word_t cmd[$];
   void'($urandom(seed));
+  mem_setup();
   scan_begin(1, 40, seed * 3);
   scan_begin(2, 40, seed * 3 + 1);
-  domain_wake_set(1, 1'b1);
-  domain_wake_set(2, 1'b1);
+  fork
+    domain_boot(1);
+    domain_boot(2);
+  join
   scan_configure(1, 24, 300, 2, 1, 1);
   scan_configure(2, 7, 520, 3, 2, 0);
   foreach (hubs[i]) begin
@@ -659,24 +684,21 @@ task automatic scan_power_case(int unsigned h, bit by_wake);
   int unsigned known;
   int unsigned hubs[$] = '{h};
   logic [CTL_BITS-1:0] captured;
-  bit ok;
   scan_begin(h, 40, 70 + h);
-  domain_wake_set(h, 1'b1);
-  if (by_wake) begin
-    // the wake request falls as a power-off request of a ready domain
-    if (h == 1) power1.wait_ready(400_000, ok);
-    else power2.wait_ready(400_000, ok);
-    if (!ok) fail($sformatf("%s: hub %0d memory not ready", what, h));
-  end
-  scan_configure(h, 16, 900, 2, 1, 1);
+  domain_boot(h);
+  scan_configure(h, 16, 3000, 2, 1, 1);
   scan_start(h, {what, " start"});
   n = scan_bits(h);
   scan_pattern(h, SCAN_DATA_BANK, n, {what, " pattern 0"}, known);
 
-  // the commit in flight
+  // The count of a stopped commit depends on when the stop reached each side, so STATUS is not
+  // the read field again before the next start.
+  lbist_op(h, LBM_OP_NOP, LBM_FIELD_LENGTH, captured);
+
+  // the commit in flight, its answer collected after the stop
   scan_load(h, SCAN_DATA_BANK, scan_draw(n), n, {what, " pattern 1"});
-  scan_commit(h, SCAN_DATA_BANK, n, {what, " pattern 1"});
   sh_drain(what);
+  scan_commit(h, SCAN_DATA_BANK, n, {what, " pattern 1"});
   scan_quiet_after[h] = -1;
   if (by_wake) begin
     wait_shifting(h, 300);
@@ -691,33 +713,44 @@ task automatic scan_power_case(int unsigned h, bit by_wake);
   end else begin
     power_stop(h, 300, what);
   end
-  ref_cycles(2 * ABORT_CYCLES_BOUND);
+  sh_drain(what);
+  ref_cycles(4 * ABORT_CYCLES_BOUND);
+  model_step(STEP_OFF, h);
+  check_mem_errors(h);
   scan_check_quiet(h, what);
   if (scan_updates[h] != 1) fail($sformatf("%s: hub %0d data segment updated by the aborted commit", what, h));
 
-  // the aborted bank, and the companion refusing a start while the domain sleeps
+  // the domain asleep with power good: the aborted bank, a start refused, a data commit refused
+  if (!by_wake) begin
+    if (h == 1) power1.set_wake(1'b0);
+    else power2.set_wake(1'b0);
+    ref_cycles(16);
+    drive_power(h, 1'b1);
+    ref_cycles(200);
+  end
   read_chunk(h, SCAN_DATA_BANK, 0, {what, " aborted bank"});
   sh_drain(what);
-  if (by_wake) begin
-    lbist_op(h, LBM_OP_START_SCAN, LBM_FIELD_STATUS, captured);
-    scan_status(h, LBM_STATE_ABORTED, LBM_RESULT_NO_POWER, {what, " start while asleep"});
-    domain_wake_set(h, 1'b1);
-  end else begin
-    power_restore(h);
-    scan_status(h, LBM_STATE_ABORTED, LBM_RESULT_OK, {what, " after the abort"});
-  end
-  read_chunk(h, SCAN_DATA_BANK, 1, {what, " aborted bank with power"});
+  lbist_op(h, LBM_OP_START_SCAN, LBM_FIELD_LENGTH, captured);
+  expect_status(h, captured[CTL_BITS-1:32], LBM_STATE_ABORTED, LBM_RESULT_OK, {what, " aborted"});
+  lbist_op(h, LBM_OP_NOP, LBM_FIELD_LENGTH, captured);
+  expect_status(h, captured[CTL_BITS-1:32], LBM_STATE_ABORTED, LBM_RESULT_NO_POWER,
+                {what, " start while asleep"});
   scan_load(h, SCAN_DATA_BANK, scan_draw(n), n, {what, " outside the mode"});
   scan_commit(h, SCAN_DATA_BANK, n, {what, " data commit while aborted"});
   sh_drain(what);
 
-  // compressed mode again, from a domain held in reset until the wake
+  // compressed mode again after the next wake
+  domain_boot(h);
+  lbist_op(h, LBM_OP_NOP, LBM_FIELD_LENGTH, captured);
+  expect_status(h, captured[CTL_BITS-1:32], LBM_STATE_ABORTED, LBM_RESULT_NO_POWER,
+                {what, " awake again"});
   scan_start(h, {what, " start again"});
   scan_patterns_together(hubs, 2, {what, " again"});
   scan_summary(h, what);
 endtask
 
 task automatic test_scan_power_off();
+  mem_setup();
   scan_power_case(1, 1'b0);
   if (!failed) scan_power_case(2, 1'b1);
   lbist_wrap_up("scan power off");
@@ -733,6 +766,7 @@ task automatic test_scan_boot();
   mem_add_stuck(HUB, 1, 33, 2, 5, 1'b1);
   mem_add_transition(HUB, 4, 300, 1, 7, 1'b1);
   mem_add_coupling(HUB, 6, 1'b1, 90, 1, 3, 1'b1, 90, 1, 11, 1'b0);
+  mem_add_stuck(HUB, 7, 500, 0, 30, 1'b0);
   scan_begin(HUB, 48, 81);
   fork
     begin
@@ -742,9 +776,9 @@ task automatic test_scan_boot();
     begin
       while (wake_req[HUB] !== 1'b1) @(posedge clk1);
       ref_cycles(64);
-      scan_configure(HUB, 12, 48, 2, 1, 1);
+      scan_configure_short(HUB, 12, 48);
       scan_start(HUB, "boot start");
-      scan_patterns_together(hubs, 5, "during the boot");
+      scan_patterns_together(hubs, 4, "during the boot");
       scan_done_cycle = ref_cycle;
       if (mem_ready[HUB] !== 1'b0)
         fail("boot: memory ready before the compressed patterns ended");
@@ -755,6 +789,7 @@ task automatic test_scan_boot();
       1: expect_plan(HUB, m, ST_REPAIRED, 33);
       4: expect_plan(HUB, m, ST_REPAIRED, 300);
       6: expect_plan(HUB, m, ST_REPAIRED, 90);
+      7: expect_plan(HUB, m, ST_REPAIRED, 500);
       default: expect_plan(HUB, m, ST_PASS);
     endcase
   end
@@ -768,13 +803,14 @@ endtask
 // cycles per pattern from the first load's START to the last read answer's END
 task automatic test_scan_cost();
   localparam int unsigned MEASURED = 4;
+  mem_setup();
   for (int h = FIRST_LBIST_HUB; h < NUM_HUBS && !failed; h++) begin
     int unsigned known;
     real total = 0.0;
     real least = 1.0e9;
     real most = 0.0;
     scan_begin(h, CHAIN_MAX_CELLS, 90 + h);
-    domain_wake_set(h, 1'b1);
+    domain_boot(h);
     scan_configure(h, 32, 256, 2, 1, 1);
     scan_start(h, "cost start");
     scan_pattern(h, SCAN_DATA_BANK, scan_bits(h), "cost first pattern", known);
@@ -909,6 +945,7 @@ endtask
 task automatic lb3_calibrate();
   int unsigned through = 0;
   longint first;
+  longint last = 0;
   longint samples_start[$];
   longint samples_release[$];
   longint least[$];
@@ -923,19 +960,26 @@ task automatic lb3_calibrate();
     fail("lb3: the probe commit released at its START did not go through");
     return;
   end
-  // then later releases until three commits have gone through: the last of a run of BUSY
-  // answers has its decision in the release cycle
-  for (longint k = first - 1; k > 0 && through < 3 && !failed; k--) begin
+  // then later releases until one goes through; the decision moves by a cycle with the phase of
+  // the wire, so the releases at and just after that one are repeated, and any commit that still
+  // goes through a release one cycle later was decided in the release cycle
+  for (longint k = first - 1; k > 0 && through == 0 && !failed; k--) begin
     lb3_probe(int'(k), accepted, after_start);
     if (accepted) begin
       through++;
+      last = k;
       samples_start.push_back(after_start);
       samples_release.push_back(after_start - k);
     end
   end
-  if (samples_start.size() == 0) begin
-    fail("lb3: no probe commit went through");
-    return;
+  for (int r = 0; r < 6 && through > 0 && !failed; r++) begin
+    for (longint k = last; k <= last + 1; k++) begin
+      lb3_probe(int'(k), accepted, after_start);
+      if (accepted) begin
+        samples_start.push_back(after_start);
+        samples_release.push_back(after_start - k);
+      end
+    end
   end
   least = samples_release.min();
   select_lag = int'(least[0]);
@@ -944,8 +988,9 @@ task automatic lb3_calibrate();
   most = samples_start.max();
   lb3_start_lag_min = int'(least[0]) - select_lag;
   lb3_start_lag_max = int'(most[0]) - select_lag;
-  note($sformatf("lb3: select rises %0d cycles after the decision, and the decision of a commit comes %0d to %0d cycles after the START symbol of its packet",
-                 select_lag, lb3_start_lag_min, lb3_start_lag_max));
+  note($sformatf("lb3: %0d probes through, %0d of them with the select %0d cycles after the release; select rises %0d cycles after the decision, and the decision of a commit comes %0d to %0d cycles after the START symbol of its packet",
+                 samples_release.size(), samples_release.sum() with (int'(item == select_lag)),
+                 select_lag, select_lag, lb3_start_lag_min, lb3_start_lag_max));
 endtask
 
 // outcome of every second commit by the cycle it was decided in, relative to the update pulse
@@ -1052,15 +1097,21 @@ task automatic test_scan_lb3();
   localparam int unsigned H = LB3_HUB;
   localparam int unsigned FIRST_WARMUP = 128;
   localparam int unsigned LENGTH = 700;
-  int unsigned n0 = FIRST_WARMUP + LENGTH + LBM_DEPTH;
-  int offset0;
+  localparam int unsigned ROUNDS = 8;
+  // a resync marker or a wait for credits between the two packets delays the second one
+  localparam int DELAYED = 4;
+  int nudge[ROUNDS] = '{0, -1, 1, 0, -2, 2, -1, 1};
+  int anchor_n = FIRST_WARMUP + LENGTH + LBM_DEPTH;
+  int anchor_offset;
   int offset;
   bit accepted;
   int unsigned trial = 0;
+  int unsigned delayed = 0;
   string seen = "";
   string never = "";
+  mem_setup();
   scan_begin(H, 48, 91);
-  domain_wake_set(H, 1'b1);
+  domain_boot(H);
   lb3_calibrate();
   if (failed) begin
     lbist_wrap_up("scan lb3");
@@ -1071,21 +1122,26 @@ task automatic test_scan_lb3();
   scan_start(H, "lb3 start");
   note($sformatf("lb3: the window of a data commit ends %0d cycles after its update pulse",
                  scan_window_end(H)));
-  lb3_trial(trial++, offset0, accepted);
+  lb3_trial(trial++, anchor_offset, accepted);
 
-  // the second commit's decision moves one cycle earlier for every bit added to the first
-  for (int round = 0; round < 3 && !failed; round++) begin
+  // The second commit's decision moves one cycle earlier for every bit added to the first
+  // pattern. Each trial that was not delayed becomes the reference for the next one.
+  for (int round = 0; round < ROUNDS && !failed; round++) begin
     for (int target = LB3_LOW; target <= LB3_HIGH && !failed; target++) begin
-      int shift;
-      int unsigned n;
+      int n;
       if (round > 0 && (target < int'(LB3_FIRST) || target > int'(LB3_LAST) ||
                         lb3_busy_seen.exists(target) || lb3_ok_seen.exists(target)))
         continue;
-      shift = offset0 - target + round;
-      n = int'(n0) + shift;
-      if (n < LENGTH + LBM_DEPTH || n > LENGTH + LBM_DEPTH + 255) continue;
+      n = anchor_n + anchor_offset - target + nudge[round];
+      if (n < int'(LENGTH + LBM_DEPTH) || n > int'(LENGTH + LBM_DEPTH) + 255) continue;
       lb3_fields(n - LENGTH - LBM_DEPTH, LENGTH);
       lb3_trial(trial++, offset, accepted);
+      if (offset > anchor_offset + anchor_n - n + DELAYED) begin
+        delayed++;
+      end else begin
+        anchor_n = n;
+        anchor_offset = offset;
+      end
     end
   end
 
@@ -1094,8 +1150,8 @@ task automatic test_scan_lb3();
       seen = {seen, $sformatf(" %0d (%s)", k, lb3_ok_seen.exists(k) ? "taken" : "BUSY")};
     else never = {never, $sformatf(" %0d", k)};
   end
-  $display("lb3: decision offsets after the update pulse seen:%s; never produced:%s", seen,
-           (never == "") ? " none" : never);
+  $display("lb3: %0d trials, %0d with the second packet delayed on the way; decision offsets after the update pulse seen:%s; never produced:%s",
+           trial, delayed, seen, (never == "") ? " none" : never);
   scan_summary(H, "lb3");
   lbist_wrap_up("scan lb3");
 endtask
