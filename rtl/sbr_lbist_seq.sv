@@ -67,7 +67,7 @@ module sbr_lbist_seq
   logic                        length_error_r;
 
   // reload values
-  logic       [    SPAN_W-1:0] length_m1;
+  logic       [    SPAN_W-1:0] group_shifts;
   logic       [    SPAN_W-1:0] warmup;
   logic       [    TICK_W-1:0] rate_m1;
   logic       [    TICK_W-1:0] interval_m1;
@@ -77,7 +77,9 @@ module sbr_lbist_seq
   logic       [   COUNT_W-1:0] commit_bits;
   logic                        patterns_done;
 
-  assign length_m1 = SPAN_W'(i_cfg.length - LENGTH_W'(1));
+  // A group counts its shifts from L down to 1. L = 4096 loads as 0 and wraps at its first step, which
+  // keeps a decrement of the configuration off the start path.
+  assign group_shifts = SPAN_W'(i_cfg.length);
   assign warmup = SPAN_W'(i_cfg.warmup);
   assign rate_m1 = ~({TICK_W{1'b1}} << i_cfg.rate_log);
   assign interval_m1 = ~({TICK_W{1'b1}} << i_cfg.interval_log);
@@ -111,7 +113,9 @@ module sbr_lbist_seq
   logic dat_update;
   logic [COUNT_W-1:0] commit_count;
 
-  assign dat_open = i_dat_sel && state_r == STATE_SCAN && !dat_busy_r && !halt;
+  // Only the power abort closes the segment here. The op pulses arrive late and never meet a data
+  // commit, because the hub runs one commit at a time.
+  assign dat_open = i_dat_sel && state_r == STATE_SCAN && !dat_busy_r && !abort;
   assign dat_capture = dat_open && i_capture;
   assign dat_shift = dat_open && i_shift;
   assign dat_update = dat_open && i_update;
@@ -201,13 +205,13 @@ module sbr_lbist_seq
     // last window cycle r
     if (phase_nxt == PHASE_RESUME) begin
       tick_nxt    = '0;
-      count_nxt   = misr_on_r ? length_m1 : warmup;
+      count_nxt   = misr_on_r ? group_shifts : warmup;
       scan_en_nxt = 1'b1;
     end
 
     // group shifts, every R cycles from r of the window before
     if (group_step) begin
-      if (count_r == '0) begin
+      if (count_r == SPAN_W'(1)) begin
         phase_nxt = PHASE_DRAIN;
         tick_nxt  = DRAIN_TICKS;
       end else begin
@@ -228,7 +232,7 @@ module sbr_lbist_seq
       state_nxt     = STATE_BIST;
       phase_nxt     = PHASE_LOAD;
       tick_nxt      = '0;
-      count_nxt     = length_m1;
+      count_nxt     = group_shifts;
       misr_on_nxt   = 1'b0;
       test_mode_nxt = 1'b1;
       scan_en_nxt   = 1'b1;
@@ -327,24 +331,25 @@ module sbr_lbist_seq
 
 `ifndef SYNTHESIS
   // window figures and ages, for the checks only
-  localparam logic [3:0] AGE_MAX = '1;
+  localparam int unsigned AGE_W = 4;
+  localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
-  logic       capture_pulse;
-  logic [3:0] settle_age;
-  logic [3:0] interval_age;
-  logic [3:0] pulse_count;
-  logic [3:0] scan_age_r;
-  logic [3:0] pulse_age_r;
-  logic [3:0] window_pulses_r;
-  logic       commit_open_r;
-  logic       dat_shift_r;
-  logic       dat_shift_2_r;
-  logic       dat_update_r;
+  logic             capture_pulse;
+  logic [AGE_W-1:0] settle_age;
+  logic [AGE_W-1:0] interval_age;
+  logic [AGE_W-1:0] pulse_count;
+  logic [AGE_W-1:0] scan_age_r;
+  logic [AGE_W-1:0] pulse_age_r;
+  logic [AGE_W-1:0] window_pulses_r;
+  logic             commit_open_r;
+  logic             dat_shift_r;
+  logic             dat_shift_2_r;
+  logic             dat_update_r;
 
   assign capture_pulse = o_clk_en && !o_scan_en;
-  assign settle_age = 4'(i_cfg.settle) + 4'd1;
-  assign interval_age = 4'd1 << i_cfg.interval_log;
-  assign pulse_count = 4'(i_cfg.pulses_m1) + 4'd1;
+  assign settle_age = AGE_W'(i_cfg.settle) + AGE_W'(1);
+  assign interval_age = AGE_W'(1) << i_cfg.interval_log;
+  assign pulse_count = AGE_W'(i_cfg.pulses_m1) + AGE_W'(1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -359,7 +364,7 @@ module sbr_lbist_seq
       if (scan_en_nxt != scan_en_r) scan_age_r <= '0;
       else if (scan_age_r != AGE_MAX) scan_age_r <= scan_age_r + 1'b1;
 
-      if (capture_pulse) pulse_age_r <= 4'd1;
+      if (capture_pulse) pulse_age_r <= AGE_W'(1);
       else if (pulse_age_r != AGE_MAX) pulse_age_r <= pulse_age_r + 1'b1;
 
       if (state_r != STATE_WINDOW) window_pulses_r <= '0;
@@ -386,6 +391,10 @@ module sbr_lbist_seq
   assume property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {i_start_bist, i_start_scan, i_stop, i_exit}
   ));
+
+  assume_op_apart_from_data :
+  assume property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start_bist || i_start_scan || i_stop || i_exit |-> !i_dat_sel);
 
   assume_cfg_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) running |=> $stable(i_cfg));
