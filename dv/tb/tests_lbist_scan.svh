@@ -24,6 +24,7 @@ int unsigned scan_cells_checked[NUM_HUBS] = '{default: 0};
 int unsigned scan_cell_errors[NUM_HUBS] = '{default: 0};
 int unsigned scan_tdo_errors[NUM_HUBS] = '{default: 0};
 int unsigned scan_busy_commits[NUM_HUBS] = '{default: 0};
+int unsigned scan_bits_compared[NUM_HUBS] = '{default: 0};
 
 // expected capture data of each bank, from the model after the commit that filled it
 logic [LBM_MAX_BITS-1:0] scan_expect[NUM_HUBS][2];
@@ -284,9 +285,10 @@ task automatic scan_load(int unsigned h, int unsigned bank, logic [LBM_MAX_BITS-
   end
 endtask
 
-task automatic scan_commit(int unsigned h, int unsigned bank, int unsigned n, string what);
+task automatic scan_commit(int unsigned h, int unsigned bank, int unsigned n, string what,
+                           bit capture = 1'b1);
   scan_model_busy(h);
-  commit_now(h, lbist_dat_seg(h), bank, 1'b1, n, what);
+  commit_now(h, lbist_dat_seg(h), bank, capture, n, what);
 endtask
 
 task automatic scan_wait_record(int unsigned h, int unsigned count, string what);
@@ -340,6 +342,7 @@ task automatic scan_read_back(int unsigned h, int unsigned bank, string what,
       logic bit_read = got[1+(k%256)/32][k%32];
       if (scan_unknown[h][bank][k]) continue;
       known++;
+      scan_bits_compared[h]++;
       if (bit_read !== scan_expect[h][bank][k]) begin
         if (mismatches == 0)
           fail($sformatf("%s: hub %0d response bit %0d of %0d read %b, model %b", what, h, k, n,
@@ -363,7 +366,8 @@ task automatic scan_pattern(int unsigned h, int unsigned bank, int unsigned n, s
 endtask
 
 // loads, commits and read-back on several companions at once
-task automatic scan_patterns_together(int unsigned hubs[$], int unsigned count, string what);
+task automatic scan_patterns_together(int unsigned hubs[$], int unsigned count, string what,
+                                      int no_capture = -1);
   int unsigned recorded_before[NUM_HUBS];
   int unsigned known[NUM_HUBS];
   for (int p = 0; p <= count && !failed; p++) begin
@@ -373,7 +377,8 @@ task automatic scan_patterns_together(int unsigned hubs[$], int unsigned count, 
       recorded_before[h] = scan_recorded[h];
       scan_load(h, SCAN_DATA_BANK, scan_draw(scan_bits(h)), scan_bits(h), label);
     end
-    foreach (hubs[i]) scan_commit(hubs[i], SCAN_DATA_BANK, scan_bits(hubs[i]), label);
+    // G is not cleared for a commit without capture, and the pattern still counts
+    foreach (hubs[i]) scan_commit(hubs[i], SCAN_DATA_BANK, scan_bits(hubs[i]), label, p != no_capture);
     sh_drain(label);
     foreach (hubs[i]) begin
       wait_commit(hubs[i], label);
@@ -400,8 +405,8 @@ task automatic scan_check_count(int unsigned h, int unsigned count, bit flag, st
 endtask
 
 task automatic scan_summary(int unsigned h, string what);
-  note($sformatf("%s: hub %0d companion, %0d data updates, %0d cells checked, %0d windows in the domain",
-                 what, h, scan_updates[h], scan_cells_checked[h],
+  note($sformatf("%s: hub %0d companion, %0d data updates, %0d cells and %0d response bits checked, %0d windows in the domain",
+                 what, h, scan_updates[h], scan_cells_checked[h], scan_bits_compared[h],
                  domain_captures(h) / ((scan_pulses[h] == 0) ? 1 : scan_pulses[h])));
 endtask
 
@@ -454,7 +459,7 @@ task automatic test_scan_random();
     updates_before[h]  = scan_updates[h];
     captures_before[h] = domain_captures(h);
   end
-  scan_patterns_together(hubs, PATTERNS, "scan random");
+  scan_patterns_together(hubs, PATTERNS, "scan random", 3);
   foreach (hubs[i]) begin
     int unsigned h = hubs[i];
     scan_check_windows(h, PATTERNS + 1, updates_before[h], captures_before[h], "scan random");
@@ -584,6 +589,7 @@ task automatic scan_noise_read(int unsigned h, int unsigned bank, string what);
     sread_cmd(cmd, h, bank, c, 8'h80 + c);
     predict(cmd, 1'b0, hub, rsp);
     for (int k = c * 256; k < n && k < (c + 1) * 256; k++) begin
+      if (!scan_unknown[h][bank][k]) scan_bits_compared[h]++;
       if (!scan_unknown[h][bank][k] && rsp[1+(k%256)/32][k%32] !== scan_expect[h][bank][k]) begin
         fail($sformatf("%s: hub %0d response bit %0d taken by the hub as %b, model %b", what, h,
                        k, rsp[1+(k%256)/32][k%32], scan_expect[h][bank][k]));
@@ -800,20 +806,46 @@ task automatic test_scan_boot();
   lbist_wrap_up("scan boot");
 endtask
 
+// patterns streamed through both banks: the loads of one pattern go out while the commit before
+// it shifts, and the reads of each pattern follow the commit of the next
+task automatic scan_stream(int unsigned h, int unsigned count, string what);
+  int unsigned n = scan_bits(h);
+  int unsigned recorded_before;
+  for (int p = 0; p <= count && !failed; p++) begin
+    int unsigned bank = p % 2;
+    string label = $sformatf("%s pattern %0d", what, p);
+    if (p < count) scan_load(h, bank, scan_draw(n), n, label);
+    if (p > 0) begin
+      wait_commit(h, label);
+      scan_wait_record(h, recorded_before + 1, label);
+    end
+    recorded_before = scan_recorded[h];
+    if (p < count) scan_commit(h, bank, n, label);
+    if (p > 0) begin
+      for (int c = 0; c <= (n - 1) / 256; c++) read_chunk(h, 1 - bank, c, label);
+    end
+  end
+  sh_drain(what);
+endtask
+
 // cycles per pattern from the first load's START to the last read answer's END
 task automatic test_scan_cost();
   localparam int unsigned MEASURED = 4;
+  localparam int unsigned STREAMED = 8;
   mem_setup();
   for (int h = FIRST_LBIST_HUB; h < NUM_HUBS && !failed; h++) begin
     int unsigned known;
     real total = 0.0;
     real least = 1.0e9;
     real most = 0.0;
+    real streamed;
     scan_begin(h, CHAIN_MAX_CELLS, 90 + h);
     domain_boot(h);
     scan_configure(h, 32, 256, 2, 1, 1);
     scan_start(h, "cost start");
     scan_pattern(h, SCAN_DATA_BANK, scan_bits(h), "cost first pattern", known);
+
+    // one pattern at a time: loads and commit, their answers, then the reads
     for (int p = 0; p < MEASURED && !failed; p++) begin
       real cycles;
       ref_cycles(1024);
@@ -831,10 +863,19 @@ task automatic test_scan_cost();
       if (cycles < least) least = cycles;
       if (cycles > most) most = cycles;
     end
-    $display("scan cost: hub %0d companion, %0d chains, %0d hop%s, L %0d, W %0d, %0d-bit commit: %0d cycles of 480 MHz per pattern (mean of %0d, %0d to %0d)",
+
+    // streamed through both banks
+    ref_cycles(1024);
+    mon_cmd.arm();
+    mon_rsp.arm();
+    scan_stream(h, STREAMED, "cost streamed");
+    ref_cycles(64);
+    streamed = (mon_rsp.last_end_ns - mon_cmd.first_start_ns) / TESTER_PERIOD_NS / STREAMED;
+
+    $display("scan cost: hub %0d companion, %0d chains, %0d hop%s, L %0d, W %0d, %0d-bit commit: %0d cycles of 480 MHz per pattern one at a time (mean of %0d, %0d to %0d), %0d streamed through both banks (%0d patterns)",
              h, lbist_chains(h), h + 1, (h == 0) ? "" : "s", scan_length[h], scan_warmup[h],
              scan_bits(h), $rtoi(total / MEASURED + 0.5), MEASURED, $rtoi(least + 0.5),
-             $rtoi(most + 0.5));
+             $rtoi(most + 0.5), $rtoi(streamed + 0.5), STREAMED);
     scan_summary(h, "cost");
   end
   lbist_wrap_up("scan cost");
