@@ -678,6 +678,51 @@ Chain tests
    * - ``lbist_run_time``
      - one run of 20 patterns of 32 shifts at rate 2 measured from the
        START_BIST update to DONE and printed beside the specification's T
+   * - ``scan_random``
+     - random compressed patterns on both companions at once (hub 2 through
+       three hops), with random W, N, I and S, a stuck-at cell on hub 1, an
+       unknown source in chain 35 of hub 2 behind its MASK_HI bit and one
+       commit without capture. Every chain load is checked cell by cell and
+       every response read back is compared with the model, and the data
+       updates, the domain's capture edges and PATTERN_COUNT count every
+       commit once.
+   * - ``scan_max_length``
+     - LB5: START_SCAN refused with L of 4,096 and with W + L + D of 4,097,
+       taken with W 0 and L 4,092, then full-length patterns of 4,096 bits
+       checked against the model
+   * - ``scan_short_commit``
+     - LB5: a data commit one bit short and one bit long, each setting the
+       length error flag with its count in STATUS, the window taken all the
+       same, and the flag cleared by EXIT and by START_SCAN
+   * - ``scan_busy_outside``
+     - data commits in IDLE, STOPPED and after EXIT answered BUSY by the
+       hub without a sequence step (the same number refused twice), and the
+       commit taken after START_SCAN
+   * - ``scan_lb3``
+     - LB3: two data commits back to back, the second decided in each of the
+       first ten cycles after the first one's update pulse. Every second
+       commit is answered BUSY or runs whole, the busy pin is low in the
+       decision cycle of every commit taken, and both banks read back equal
+       the model. The test prints the offsets it produced.
+   * - ``scan_noise_1``
+     - compressed patterns on both companions with half-bit flips at 1e-4 on
+       every wire and retries. Each pattern is applied exactly once, by the
+       data updates, the capture edges and PATTERN_COUNT, and the responses
+       equal the model.
+   * - ``scan_power_off``
+     - a power-good drop on hub 1 and a power-off request on hub 2 while a
+       data commit shifts. Test mode, scan enable and clock enable fall within
+       64 cycles, the companion reports ABORTED, the hub's commit ends with
+       no update pulse and its bank answers ABORTED, a start is refused while
+       the domain sleeps and a data commit is answered BUSY, and compressed
+       mode works again after the next wake.
+   * - ``scan_boot``
+     - compressed patterns on hub 1 while its march boot repairs four
+       instances, both results equal to their models
+   * - ``scan_cost``
+     - cycles per compressed pattern at L 256 and W 32 on each companion,
+       from the first START of its loads to the last END of its read
+       answers, one pattern at a time and streamed through both banks
 
 Gate level and equivalence
 --------------------------
