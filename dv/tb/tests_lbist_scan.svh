@@ -25,6 +25,9 @@ int unsigned scan_cell_errors[NUM_HUBS] = '{default: 0};
 int unsigned scan_tdo_errors[NUM_HUBS] = '{default: 0};
 int unsigned scan_busy_commits[NUM_HUBS] = '{default: 0};
 int unsigned scan_bits_compared[NUM_HUBS] = '{default: 0};
+longint scan_window_u[NUM_HUBS] = '{default: -1};
+int unsigned scan_window_errors[NUM_HUBS] = '{default: 0};
+int unsigned scan_windows_checked[NUM_HUBS] = '{default: 0};
 
 // expected capture data of each bank, from the model after the commit that filled it
 logic [LBM_MAX_BITS-1:0] scan_expect[NUM_HUBS][2];
@@ -122,6 +125,35 @@ function automatic void scan_record(int unsigned h, int unsigned bank);
   scan_expect_valid[h][bank] = 1'b1;
 endfunction
 
+// the pins from the last chain shift to the cycle after the window, on the specified schedule
+function automatic void scan_window_pins(int unsigned h, longint t);
+  longint u = scan_window_u[h];
+  longint a = u + 2;
+  longint r = u + scan_window_end(h);
+  longint first_pulse = a + 1 + scan_settle[h];
+  bit pulse = 1'b0;
+  bit scan_en;
+  bit busy;
+  if (t <= u) return;
+  for (int k = 0; k < scan_pulses[h]; k++) begin
+    if (t == first_pulse + k * scan_interval[h]) pulse = 1'b1;
+  end
+  scan_en = t == u + 1 || t >= r;
+  busy = t <= r;
+  if (lbist_test_mode[h] !== 1'b1 || lbist_scan_en[h] !== scan_en ||
+      lbist_clk_en[h] !== (t == u + 1 || pulse) || lbist_dat_busy[h] !== busy) begin
+    if (scan_window_errors[h] == 0)
+      fail($sformatf("hub %0d: %0d cycles after a data update pulse test_mode %b scan_en %b clk_en %b dat_busy %b, expected 1 %b %b %b (window from %0d to %0d)",
+                     h, t - u, lbist_test_mode[h], lbist_scan_en[h], lbist_clk_en[h],
+                     lbist_dat_busy[h], scan_en, t == u + 1 || pulse, busy, a - u, r - u));
+    scan_window_errors[h]++;
+  end
+  if (t == r + 1) begin
+    scan_windows_checked[h]++;
+    scan_window_u[h] = -1;
+  end
+endfunction
+
 function automatic void scan_watch(int unsigned h, logic rst_n);
   logic [MAX_SEGS-1:0] sel = seg_sel_of(h);
   logic wake = domain_wake[h];
@@ -134,6 +166,7 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
     scan_dat_open[h] = 1'b0;
     scan_any_open[h] = 1'b0;
     scan_pending[h]  = 1'b0;
+    scan_window_u[h] = -1;
     return;
   end
 
@@ -174,10 +207,13 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
       scan_pending[h] = 1'b1;
       scan_pending_at[h] = t + 2;
       scan_pending_bank[h] = commit_bank[h];
+      scan_window_u[h] = t;
     end
   end else begin
     scan_dat_open[h] = 1'b0;
   end
+
+  if (scan_window_u[h] >= 0) scan_window_pins(h, t);
 
   // the last chain shift is in cycle u + 1 and the window's first pulse comes later
   if (scan_pending[h] && t == scan_pending_at[h]) begin
@@ -405,9 +441,9 @@ task automatic scan_check_count(int unsigned h, int unsigned count, bit flag, st
 endtask
 
 task automatic scan_summary(int unsigned h, string what);
-  note($sformatf("%s: hub %0d companion, %0d data updates, %0d cells and %0d response bits checked, %0d windows in the domain",
-                 what, h, scan_updates[h], scan_cells_checked[h], scan_bits_compared[h],
-                 domain_captures(h) / ((scan_pulses[h] == 0) ? 1 : scan_pulses[h])));
+  note($sformatf("%s: hub %0d companion, %0d data updates, %0d windows on the pins, %0d cells and %0d response bits checked",
+                 what, h, scan_updates[h], scan_windows_checked[h], scan_cells_checked[h],
+                 scan_bits_compared[h]));
 endtask
 
 // windows counted three ways against the commits sent since the start
