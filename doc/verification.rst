@@ -690,7 +690,9 @@ Chain tests
        commit without capture. Every chain load is checked cell by cell and
        every response read back is compared with the model, and the data
        updates, the domain's capture edges and PATTERN_COUNT count every
-       commit once.
+       commit once. In this and every other ``scan_*`` test the pins of each
+       capture window and the busy bit from the last chain shift to the
+       cycle after the window follow the specified schedule.
    * - ``scan_max_length``
      - LB5: START_SCAN refused with L of 4,096 and with W + L + D of 4,097,
        taken with W 0 and L 4,092, then full-length patterns of 4,096 bits
