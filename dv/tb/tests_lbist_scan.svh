@@ -10,7 +10,6 @@ bit scan_on[NUM_HUBS] = '{default: 1'b0};
 longint scan_cycle[NUM_HUBS] = '{default: 0};
 bit scan_dat_open[NUM_HUBS] = '{default: 1'b0};
 bit scan_any_open[NUM_HUBS] = '{default: 1'b0};
-longint scan_select_cycle[NUM_HUBS] = '{default: -1};
 longint scan_any_select_cycle[NUM_HUBS] = '{default: -1};
 longint scan_update_cycle[NUM_HUBS] = '{default: -1};
 int unsigned scan_selects[NUM_HUBS] = '{default: 0};
@@ -23,7 +22,6 @@ logic scan_busy_ring[NUM_HUBS][SCAN_RING];
 int unsigned scan_cells_checked[NUM_HUBS] = '{default: 0};
 int unsigned scan_cell_errors[NUM_HUBS] = '{default: 0};
 int unsigned scan_tdo_errors[NUM_HUBS] = '{default: 0};
-int unsigned scan_busy_commits[NUM_HUBS] = '{default: 0};
 int unsigned scan_bits_compared[NUM_HUBS] = '{default: 0};
 longint scan_window_u[NUM_HUBS] = '{default: -1};
 int unsigned scan_window_errors[NUM_HUBS] = '{default: 0};
@@ -86,7 +84,6 @@ function automatic void scan_record(int unsigned h, int unsigned bank);
   scan_recorded[h]++;
   scan_expect_valid[h][bank] = 1'b0;
   if (!dat_taken[h]) begin
-    scan_busy_commits[h]++;
     fail($sformatf("hub %0d: data commit of %0d bits shifted while the companion's model was busy (update in cycle %0d)",
                    h, n, scan_update_cycle[h]));
     return;
@@ -191,7 +188,6 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
   scan_any_open[h] = sel !== '0;
   if (sel[lbist_dat_seg(h)] === 1'b1) begin
     if (!scan_dat_open[h]) begin
-      scan_select_cycle[h] = t;
       scan_selects[h]++;
       if (scan_record_on[h]) begin
         scan_select_cycles[h].push_back(t);
