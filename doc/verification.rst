@@ -685,9 +685,9 @@ Chain tests
        START_BIST update to DONE and printed beside the specification's T
    * - ``scan_random``
      - random compressed patterns on both companions at once (hub 2 through
-       three hops), with random W, N, I and S, a stuck-at cell on hub 1, an
-       unknown source in chain 35 of hub 2 behind its MASK_HI bit and one
-       commit without capture. Every chain load is checked cell by cell and
+       three hops), with random W, N, I and S, a stuck-at cell and two chains
+       masked on hub 1, an unknown source in chain 35 of hub 2 behind its
+       MASK_HI bit and one commit without capture. Every chain load is checked cell by cell and
        every response read back is compared with the model, and the data
        updates, the domain's capture edges and PATTERN_COUNT count every
        commit once. In this and every other ``scan_*`` test the pins of each
@@ -703,8 +703,9 @@ Chain tests
        same, and the flag cleared by EXIT and by START_SCAN
    * - ``scan_busy_outside``
      - data commits in IDLE, STOPPED and after EXIT answered BUSY by the
-       hub without a sequence step (the same number refused twice), and the
-       commit taken after START_SCAN
+       hub without a sequence step (the same number refused twice), the
+       commit taken after START_SCAN, and START_SCAN, START_BIST and WRITE
+       refused with BUSY in SCAN
    * - ``scan_lb3``
      - LB3: two data commits back to back, the second decided in each of the
        first ten cycles after the first one's update pulse. Every second

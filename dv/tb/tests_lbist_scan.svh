@@ -470,7 +470,8 @@ task automatic test_scan_random();
   mem_setup();
   scan_begin(1, CHAIN_MAX_CELLS, 11);
   scan_begin(2, 50, 12);
-  // a stuck cell on hub 1, an unknown source in chain 35 of hub 2 behind its mask bit
+  // a stuck cell on hub 1 and two chains masked, an unknown source in chain 35 of hub 2 behind
+  // its mask bit
   domain_cfg[1].set_fault(7, 3, sbr_domain_pkg::FAULT_SA1);
   domain_configure(1);
   domain_cfg[2].set_fault(35, 2, sbr_domain_pkg::FAULT_X);
@@ -480,7 +481,7 @@ task automatic test_scan_random();
     domain_boot(2);
   join
   scan_configure(1, $urandom_range(40), CHAIN_MAX_CELLS, $urandom_range(1, 4),
-                 1 << $urandom_range(3), $urandom_range(7));
+                 1 << $urandom_range(3), $urandom_range(7), 32'h0002_0020);
   scan_configure(2, $urandom_range(40), 50, $urandom_range(1, 4), 1 << $urandom_range(3),
                  $urandom_range(7), 32'h0, 32'h8);
   foreach (hubs[i]) begin
@@ -593,6 +594,15 @@ task automatic test_scan_busy_outside();
   scan_read_back(HUB, SCAN_DATA_BANK, "busy retry", known);
   scan_pattern(HUB, SCAN_DATA_BANK, n, "busy pattern", known);
 
+  // starts and writes refused in SCAN, which stays
+  lbist_op(HUB, LBM_OP_START_SCAN, LBM_FIELD_STATUS, captured);
+  scan_status(HUB, LBM_STATE_SCAN, LBM_RESULT_BUSY, "START_SCAN in SCAN");
+  lbist_op(HUB, LBM_OP_START_BIST, LBM_FIELD_STATUS, captured);
+  scan_status(HUB, LBM_STATE_SCAN, LBM_RESULT_BUSY, "START_BIST in SCAN");
+  lbist_write(HUB, LBM_FIELD_WARMUP, 3, captured);
+  scan_status(HUB, LBM_STATE_SCAN, LBM_RESULT_BUSY, "WRITE in SCAN");
+  scan_pattern(HUB, SCAN_DATA_BANK, n, "busy pattern after refused ops", known);
+
   // stopped and idle again
   lbist_op(HUB, LBM_OP_STOP, LBM_FIELD_STATUS, captured);
   scan_status(HUB, LBM_STATE_STOPPED, LBM_RESULT_OK, "busy stop");
@@ -647,7 +657,7 @@ task automatic test_scan_noise(int unsigned seed);
     domain_boot(1);
     domain_boot(2);
   join
-  scan_configure(1, 24, 300, 2, 1, 1);
+  scan_configure(1, 255, 300, 2, 1, 1);
   scan_configure(2, 7, 520, 3, 2, 0);
   foreach (hubs[i]) begin
     scan_start(hubs[i], "scan noise start");
