@@ -706,9 +706,10 @@ Chain tests
        hub without a sequence step (the same number refused twice), the
        commit taken after START_SCAN, and START_SCAN, START_BIST and WRITE
        refused with BUSY in SCAN
-   * - ``scan_lb3``
-     - LB3: two data commits back to back, the second decided in each of the
-       first ten cycles after the first one's update pulse. Every second
+   * - ``scan_lb3``, ``scan_lb3_hub2``
+     - LB3 on the companion of hub 1 and of hub 2: two data commits back to
+       back, the second decided in each of the first ten cycles after the
+       first one's update pulse. Every second
        commit is answered BUSY or runs whole, the busy pin is low in the
        decision cycle of every commit taken, and both banks read back equal
        the model. The test prints the offsets it produced.

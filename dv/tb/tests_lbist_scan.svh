@@ -926,7 +926,6 @@ endtask
 // LB3: data commits back to back, the second decided in each of the first cycles after the
 // first one's update pulse
 
-localparam int unsigned LB3_HUB = 1;
 localparam int unsigned LB3_PROBE_SEG = 5;
 localparam int unsigned LB3_FIRST = 1;
 localparam int unsigned LB3_LAST = 10;
@@ -938,9 +937,14 @@ int lb3_start_lag_max = -1;
 
 // The hub samples i_seg_busy in the cycle it decides a commit. A busy bit of a plain segment,
 // forced high and released in a chosen cycle, therefore shows the decision cycle at the pins.
-task automatic lb3_force_probe(bit on);
-  if (on) force seg_busy1 = lbist_seg_busy1 | (HUB1_SEGS'(1) << LB3_PROBE_SEG);
-  else release seg_busy1;
+task automatic lb3_force_probe(int unsigned h, bit on);
+  if (h == 1) begin
+    if (on) force seg_busy1 = lbist_seg_busy1 | (HUB1_SEGS'(1) << LB3_PROBE_SEG);
+    else release seg_busy1;
+  end else begin
+    if (on) force seg_busy2 = lbist_seg_busy2 | (HUB2_SEGS'(1) << LB3_PROBE_SEG);
+    else release seg_busy2;
+  end
 endtask
 
 // hand a commit that may be refused to the hub model when its segment starts moving
@@ -971,61 +975,61 @@ endtask
 
 task automatic lb3_wait_cycle(int unsigned h, longint t);
   while (scan_cycle[h] < t) begin
-    @(negedge clk1);
+    if (h == 1) @(negedge clk1);
+    else @(negedge clk2);
     #0.01;
   end
 endtask
 
 // one probe commit of 8 bits to the plain segment, the forced bit released `release_after`
 // cycles after the START symbol of its packet reached the hub's receive wire
-task automatic lb3_probe(int unsigned release_after, output bit accepted,
+task automatic lb3_probe(int unsigned h, int unsigned release_after, output bit accepted,
                          output longint select_after_start);
-  localparam int unsigned H = LB3_HUB;
   word_t cmd[$];
   int unsigned code;
   int unsigned waited = 0;
   longint start_cycle;
   accepted = 1'b0;
   select_after_start = -1;
-  load_for(H, 0, 8, "probe");
+  load_for(h, 0, 8, "probe");
   sh_drain("probe load");
-  commit_cmd(cmd, H, LB3_PROBE_SEG, 0, 1'b0, 8, model_seq_expected(H));
-  lb3_arm(H, cmd);
-  lb3_force_probe(1'b1);
-  scan_start_cycles[H].delete();
-  scan_record_on[H] = 1'b1;
+  commit_cmd(cmd, h, LB3_PROBE_SEG, 0, 1'b0, 8, model_seq_expected(h));
+  lb3_arm(h, cmd);
+  lb3_force_probe(h, 1'b1);
+  scan_start_cycles[h].delete();
+  scan_record_on[h] = 1'b1;
   send(cmd);
-  while (scan_start_cycles[H].size() == 0 && waited < RSP_TIMEOUT) begin
+  while (scan_start_cycles[h].size() == 0 && waited < RSP_TIMEOUT) begin
     @(posedge clk_ref);
     waited++;
   end
-  scan_record_on[H] = 1'b0;
-  if (scan_start_cycles[H].size() == 0) begin
-    lb3_force_probe(1'b0);
+  scan_record_on[h] = 1'b0;
+  if (scan_start_cycles[h].size() == 0) begin
+    lb3_force_probe(h, 1'b0);
     fail("probe: no START symbol toward the hub");
     return;
   end
-  start_cycle = scan_start_cycles[H][0];
-  lb3_wait_cycle(H, start_cycle + release_after);
-  lb3_force_probe(1'b0);
-  lb3_pop(H, "probe commit", code);
+  start_cycle = scan_start_cycles[h][0];
+  lb3_wait_cycle(h, start_cycle + release_after);
+  lb3_force_probe(h, 1'b0);
+  lb3_pop(h, "probe commit", code);
   if (code == RSP_OK) begin
     accepted = 1'b1;
-    wait_commit(H, "probe");
-    select_after_start = scan_any_select_cycle[H] - start_cycle;
-    if (!noise_executed[H]) fail("probe: OK without a shift");
-    lb3_disarm(H);
+    wait_commit(h, "probe");
+    select_after_start = scan_any_select_cycle[h] - start_cycle;
+    if (!noise_executed[h]) fail("probe: OK without a shift");
+    lb3_disarm(h);
   end else begin
     if (code != RSP_BUSY) fail($sformatf("probe: answer code %s", code_name(code)));
-    lb3_disarm(H);
-    if (noise_executed[H]) fail("probe: BUSY, yet the segment moved");
+    lb3_disarm(h);
+    if (noise_executed[h]) fail("probe: BUSY, yet the segment moved");
     sh_do("probe commit again", cmd);
-    wait_commit(H, "probe again");
+    wait_commit(h, "probe again");
   end
 endtask
 
 // the lag from the decision to the select rise, and from the START symbol to the decision
-task automatic lb3_calibrate();
+task automatic lb3_calibrate(int unsigned h);
   int unsigned through = 0;
   longint first;
   longint last = 0;
@@ -1038,7 +1042,7 @@ task automatic lb3_calibrate();
   longint after_start;
 
   // released at once, the commit goes through and bounds the decision from above
-  lb3_probe(0, accepted, first);
+  lb3_probe(h, 0, accepted, first);
   if (!accepted || first <= 0) begin
     fail("lb3: the probe commit released at its START did not go through");
     return;
@@ -1047,7 +1051,7 @@ task automatic lb3_calibrate();
   // the wire, so the releases at and just after that one are repeated, and any commit that still
   // goes through a release one cycle later was decided in the release cycle
   for (longint k = first - 1; k > 0 && through == 0 && !failed; k--) begin
-    lb3_probe(int'(k), accepted, after_start);
+    lb3_probe(h, int'(k), accepted, after_start);
     if (accepted) begin
       through++;
       last = k;
@@ -1057,7 +1061,7 @@ task automatic lb3_calibrate();
   end
   for (int r = 0; r < 6 && through > 0 && !failed; r++) begin
     for (longint k = last; k <= last + 1; k++) begin
-      lb3_probe(int'(k), accepted, after_start);
+      lb3_probe(h, int'(k), accepted, after_start);
       if (accepted) begin
         samples_start.push_back(after_start);
         samples_release.push_back(after_start - k);
@@ -1066,7 +1070,7 @@ task automatic lb3_calibrate();
   end
   least = samples_release.min();
   select_lag = int'(least[0]);
-  scan_select_lag[LB3_HUB] = select_lag;
+  scan_select_lag[h] = select_lag;
   least = samples_start.min();
   most = samples_start.max();
   lb3_start_lag_min = int'(least[0]) - select_lag;
@@ -1081,26 +1085,24 @@ int unsigned lb3_busy_seen[int];
 int unsigned lb3_ok_seen[int];
 
 // fields of the next trial; WRITE needs compressed mode left, and a start keeps G and the chains
-task automatic lb3_fields(int unsigned warmup, int unsigned length);
-  localparam int unsigned H = LB3_HUB;
+task automatic lb3_fields(int unsigned h, int unsigned warmup, int unsigned length);
   logic [CTL_BITS-1:0] captured;
-  if (warmup == scan_warmup[H] && length == scan_length[H]) return;
-  lbist_op(H, LBM_OP_STOP, LBM_FIELD_STATUS, captured);
-  if (warmup != scan_warmup[H]) lbist_write(H, LBM_FIELD_WARMUP, warmup, captured);
-  if (length != scan_length[H]) lbist_write(H, LBM_FIELD_LENGTH, length, captured);
-  scan_warmup[H] = warmup;
-  scan_length[H] = length;
-  scan_start(H, "lb3 fields");
+  if (warmup == scan_warmup[h] && length == scan_length[h]) return;
+  lbist_op(h, LBM_OP_STOP, LBM_FIELD_STATUS, captured);
+  if (warmup != scan_warmup[h]) lbist_write(h, LBM_FIELD_WARMUP, warmup, captured);
+  if (length != scan_length[h]) lbist_write(h, LBM_FIELD_LENGTH, length, captured);
+  scan_warmup[h] = warmup;
+  scan_length[h] = length;
+  scan_start(h, "lb3 fields");
 endtask
 
 // two patterns in the two banks, their commits back to back on the wire
-task automatic lb3_trial(int unsigned trial, output int offset, output bit accepted);
-  localparam int unsigned H = LB3_HUB;
-  int unsigned n = scan_bits(H);
-  int unsigned recorded_before = scan_recorded[H];
+task automatic lb3_trial(int unsigned h, int unsigned trial, output int offset, output bit accepted);
+  int unsigned n = scan_bits(h);
+  int unsigned recorded_before = scan_recorded[h];
   int unsigned code;
   int unsigned known;
-  int window_end = scan_window_end(H);
+  int window_end = scan_window_end(h);
   string what = $sformatf("lb3 trial %0d", trial);
   word_t second[$];
   longint u;
@@ -1108,50 +1110,50 @@ task automatic lb3_trial(int unsigned trial, output int offset, output bit accep
   offset = 0;
   accepted = 1'b0;
 
-  scan_load(H, 0, scan_draw(n), n, {what, " first"});
-  scan_load(H, 1, scan_draw(n), n, {what, " second"});
+  scan_load(h, 0, scan_draw(n), n, {what, " first"});
+  scan_load(h, 1, scan_draw(n), n, {what, " second"});
   sh_drain(what);
-  scan_start_cycles[H].delete();
-  scan_select_cycles[H].delete();
-  scan_update_cycles[H].delete();
-  scan_decision_busy[H].delete();
-  scan_record_on[H] = 1'b1;
-  scan_commit(H, 0, n, {what, " first commit"});
-  commit_cmd(second, H, lbist_dat_seg(H), 1, 1'b1, n, model_seq_expected(H));
-  lb3_arm(H, second);
+  scan_start_cycles[h].delete();
+  scan_select_cycles[h].delete();
+  scan_update_cycles[h].delete();
+  scan_decision_busy[h].delete();
+  scan_record_on[h] = 1'b1;
+  scan_commit(h, 0, n, {what, " first commit"});
+  commit_cmd(second, h, lbist_dat_seg(h), 1, 1'b1, n, model_seq_expected(h));
+  lb3_arm(h, second);
   send(second);
   sh_drain(what);
-  lb3_pop(H, {what, " second commit"}, code);
-  wait_commit(H, what);
+  lb3_pop(h, {what, " second commit"}, code);
+  wait_commit(h, what);
   if (code == RSP_OK) begin
     accepted = 1'b1;
-    if (!noise_executed[H]) fail($sformatf("%s: second commit OK without a shift", what));
+    if (!noise_executed[h]) fail($sformatf("%s: second commit OK without a shift", what));
   end else if (code != RSP_BUSY) begin
     fail($sformatf("%s: second commit answered %s", what, code_name(code)));
-  end else if (noise_executed[H]) begin
+  end else if (noise_executed[h]) begin
     fail($sformatf("%s: second commit answered BUSY, yet the data segment moved", what));
   end
-  lb3_disarm(H);
-  scan_wait_record(H, recorded_before + (accepted ? 2 : 1), what);
-  scan_record_on[H] = 1'b0;
+  lb3_disarm(h);
+  scan_wait_record(h, recorded_before + (accepted ? 2 : 1), what);
+  scan_record_on[h] = 1'b0;
 
   // the decision cycle: exact from the select rise, else from the START symbol on the wire
-  if (scan_update_cycles[H].size() == 0 || scan_start_cycles[H].size() < 2) begin
+  if (scan_update_cycles[h].size() == 0 || scan_start_cycles[h].size() < 2) begin
     fail($sformatf("%s: %0d update pulses and %0d START symbols seen", what,
-                   scan_update_cycles[H].size(), scan_start_cycles[H].size()));
+                   scan_update_cycles[h].size(), scan_start_cycles[h].size()));
     return;
   end
-  u = scan_update_cycles[H][0];
-  start_second = scan_start_cycles[H][1];
+  u = scan_update_cycles[h][0];
+  start_second = scan_start_cycles[h][1];
   if (accepted) begin
-    offset = int'(scan_select_cycles[H][1] - scan_select_lag[H] - u);
+    offset = int'(scan_select_cycles[h][1] - scan_select_lag[h] - u);
     lb3_ok_seen[offset]++;
     if (offset <= window_end)
       fail($sformatf("%s: second commit decided %0d cycles after the update pulse, inside the window that ends at %0d, and taken",
                      what, offset, window_end));
-    if (scan_decision_busy[H][1] !== 1'b0)
+    if (scan_decision_busy[h][1] !== 1'b0)
       fail($sformatf("%s: second commit taken with the busy pin %b in its decision cycle", what,
-                     scan_decision_busy[H][1]));
+                     scan_decision_busy[h][1]));
   end else begin
     offset = int'(start_second - u) + (lb3_start_lag_min + lb3_start_lag_max) / 2;
     lb3_busy_seen[offset]++;
@@ -1165,19 +1167,18 @@ task automatic lb3_trial(int unsigned trial, output int offset, output bit accep
 
   // the refused one again, then both banks read back
   if (!accepted) begin
-    recorded_before = scan_recorded[H];
+    recorded_before = scan_recorded[h];
     sh_send({what, " second commit again"}, second);
     sh_drain(what);
-    wait_commit(H, what);
-    scan_wait_record(H, recorded_before + 1, what);
+    wait_commit(h, what);
+    scan_wait_record(h, recorded_before + 1, what);
   end
-  scan_read_back(H, 0, {what, " first"}, known);
-  scan_read_back(H, 1, {what, " second"}, known);
+  scan_read_back(h, 0, {what, " first"}, known);
+  scan_read_back(h, 1, {what, " second"}, known);
   if (known == 0) fail($sformatf("%s: the model predicts no response bit", what));
 endtask
 
-task automatic test_scan_lb3();
-  localparam int unsigned H = LB3_HUB;
+task automatic test_scan_lb3(int unsigned h);
   localparam int unsigned FIRST_WARMUP = 128;
   localparam int unsigned LENGTH = 700;
   localparam int unsigned ROUNDS = 8;
@@ -1193,19 +1194,19 @@ task automatic test_scan_lb3();
   string seen = "";
   string never = "";
   mem_setup();
-  scan_begin(H, 48, 91);
-  domain_boot(H);
-  lb3_calibrate();
+  scan_begin(h, 48, 90 + h);
+  domain_boot(h);
+  lb3_calibrate(h);
   if (failed) begin
     lbist_wrap_up("scan lb3");
     return;
   end
   // a short window, so that offsets on both sides of its end fall in the first ten cycles
-  scan_configure(H, FIRST_WARMUP, LENGTH, 2, 1, 0);
-  scan_start(H, "lb3 start");
+  scan_configure(h, FIRST_WARMUP, LENGTH, 2, 1, 0);
+  scan_start(h, "lb3 start");
   note($sformatf("lb3: the window of a data commit ends %0d cycles after its update pulse",
-                 scan_window_end(H)));
-  lb3_trial(trial++, anchor_offset, accepted);
+                 scan_window_end(h)));
+  lb3_trial(h, trial++, anchor_offset, accepted);
 
   // The second commit's decision moves one cycle earlier for every bit added to the first
   // pattern. Each trial that was not delayed becomes the reference for the next one.
@@ -1217,8 +1218,8 @@ task automatic test_scan_lb3();
         continue;
       n = anchor_n + anchor_offset - target + nudge[round];
       if (n < int'(LENGTH + LBM_DEPTH) || n > int'(LENGTH + LBM_DEPTH) + 255) continue;
-      lb3_fields(n - LENGTH - LBM_DEPTH, LENGTH);
-      lb3_trial(trial++, offset, accepted);
+      lb3_fields(h, n - LENGTH - LBM_DEPTH, LENGTH);
+      lb3_trial(h, trial++, offset, accepted);
       if (offset > anchor_offset + anchor_n - n + DELAYED) begin
         delayed++;
       end else begin
@@ -1233,9 +1234,9 @@ task automatic test_scan_lb3();
       seen = {seen, $sformatf(" %0d (%s)", k, lb3_ok_seen.exists(k) ? "taken" : "BUSY")};
     else never = {never, $sformatf(" %0d", k)};
   end
-  $display("lb3: %0d trials, %0d with the second packet delayed on the way; decision offsets after the update pulse seen:%s; never produced:%s",
-           trial, delayed, seen, (never == "") ? " none" : never);
-  scan_summary(H, "lb3");
+  $display("lb3: hub %0d, %0d trials, %0d with the second packet delayed on the way; decision offsets after the update pulse seen:%s; never produced:%s",
+           h, trial, delayed, seen, (never == "") ? " none" : never);
+  scan_summary(h, "lb3");
   lbist_wrap_up("scan lb3");
 endtask
 
@@ -1252,6 +1253,7 @@ function automatic bit is_scan_test(string name);
     "scan_short_commit",
     "scan_busy_outside",
     "scan_lb3",
+    "scan_lb3_hub2",
     "scan_power_off",
     "scan_boot",
     "scan_cost": return 1'b1;
@@ -1302,7 +1304,15 @@ end
 initial begin
   while (!scan_started) @(scan_started);
   if (scan_selected == "scan_lb3") begin
-    test_scan_lb3();
+    test_scan_lb3(1);
+    scan_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!scan_started) @(scan_started);
+  if (scan_selected == "scan_lb3_hub2") begin
+    test_scan_lb3(2);
     scan_finished = 1'b1;
   end
 end
