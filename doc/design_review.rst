@@ -168,3 +168,45 @@ Defects found in the RTL
      - high
      - ``MEM_WORDS`` defaults to 2^ADDR_W, and elaboration refuses an instance size that does not fit ``ADDR_W``.
      - ``unit_bist_default_size``
+
+Review of the logic BIST companion
+----------------------------------
+
+The plan of the logic BIST companion was read by a reviewer who had no part
+in it, with the requirements and the whole architecture, before its RTL was
+written. Each fix below is in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - LB1
+     - A domain with a working clock of 240 MHz has a legal path of 3.5 ns. Two capture pulses on consecutive hub edges, 2.08 ns apart, fail the signature of a die with no defect on every run.
+     - high
+     - A capture interval field spaces the pulses 1, 2, 4 or 8 hub cycles apart. Compressed scan shifts at the hub clock, and the specification says so.
+     - ``chain_lbist_lb1`` (the domain model's two-cycle path passes at interval 2 and fails at interval 1, and a slow-to-rise fault on a one-cycle path is caught at interval 2), ``unit_lbist_window``
+   * - LB2
+     - The hub, with its companion on the same reset, is reset alone in mid-run while the domain stays awake. ``o_test_mode`` falls and the domain returns to functional control with scan data in every flip-flop.
+     - medium
+     - Every fall of ``o_test_mode`` (EXIT, power abort, reset of the companion) must hold the domain's reset until its next wake. The rule belongs to the domain, and the domain model keeps it.
+     - ``chain_lbist_reset`` (outputs low from the second reset cycle, the domain model held in reset, a later run passing), ``unit_lbist_reset_run`` (also a control-segment access in the first cycle after reset)
+   * - LB3
+     - A data commit is accepted between the previous commit's update pulse and the start of its capture window, because busy followed the window only. Its capture clears the generator and its shifts fall into the earlier pattern's window, and both commits answer OK.
+     - medium
+     - Busy rises in the cycle after the data segment's update pulse and holds through the trailing chain shifts and the window. The hub samples ``i_seg_busy`` when it decides a commit.
+     - ``chain_scan_lb3`` and ``chain_scan_lb3_hub2`` (commits sent back to back through the hubs), ``unit_lbist_scan_lb3`` (the next commit decided at each cycle offset 1 to 10 after an update), ``unit_engine`` (commits to a busy segment)
+   * - LB4
+     - The 40-chain companion has its unknown-value source in chain 35, which folds onto MISR bit 3 with chain 3. With one 32-bit mask field it cannot be masked, and the signature is unknown.
+     - medium
+     - Two mask fields, chains 0 to 31 and 32 to 63, the second present only above 32 chains.
+     - ``chain_lbist_mask_hi`` (unknown source in chain 35 masked through MASK_HI, signature equal to the model), ``unit_lbist_mask``
+   * - LB5
+     - The chain length is written as 4,096 and START_SCAN is taken, but each pattern needs one commit of W + L + D bits, more than a commit can carry, so no pattern can be sent.
+     - low
+     - START_SCAN refuses fields with W + L + D above 4,096 (result LENGTH), and the companion reports a data commit whose shift count differs from W + L + D.
+     - ``chain_lbist_refusals``, ``chain_scan_max_length``, ``chain_scan_short_commit``, ``unit_lbist_scan_length``
