@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. They worked concrete cases
 through it step by step and reported faults they could show. A second review
 of the plan added cases R1 to R5, and a review of the changed staging store
-added L1. Two defects found in the RTL after it was written (F1 and F2) are
-kept in the same form. The tables keep each failing case, its severity, the
+added L1, and the plan of the logic BIST companion had a review of its own
+(LB1 to LB5). Two defects found in the RTL after it was written (F1 and F2)
+are kept in the same form. The tables keep each failing case, its severity, the
 fix now in the specification, and the test or run that covers it. Every test
 named here is in the regression list and runs under both simulators in
 ``make test``, unless its row says otherwise.
