@@ -725,6 +725,12 @@ Chain tests
        no update pulse and its bank answers ABORTED, a start is refused while
        the domain sleeps and a data commit is answered BUSY, and compressed
        mode works again after the next wake.
+   * - ``scan_abort_generator``
+     - the commit of ``scan_power_off`` with random tester bits. G must hold
+       the steps of every shift of the stopped commit that came with the
+       busy pin low, and START_SCAN keeps it, so the chain inputs in SCAN
+       show it until the next capture pulse. In ``scan_power_off`` the
+       stopped commit carries zero bits, which keep G at 0.
    * - ``scan_boot``
      - compressed patterns on hub 1 while its march boot repairs four
        instances, both results equal to their models

@@ -45,6 +45,15 @@ longint scan_power_fall[NUM_HUBS] = '{default: -1};
 longint scan_quiet_after[NUM_HUBS] = '{default: -1};
 logic scan_last_wake[NUM_HUBS] = '{default: 1'b0};
 
+// shifts of the open data commit, for one that a power abort ends without an update pulse
+longint scan_open_capture[NUM_HUBS] = '{default: -1};
+longint scan_open_shift_cycles[NUM_HUBS][$];
+bit scan_open_shift_bits[NUM_HUBS][$];
+bit scan_open_shift_busy[NUM_HUBS][$];
+int unsigned scan_aborted_shifts[NUM_HUBS] = '{default: 0};
+bit scan_open_updated[NUM_HUBS] = '{default: 1'b0};
+int unsigned scan_aborted_commits[NUM_HUBS] = '{default: 0};
+
 // the idle pin check sees the testbench's own commits as open while a test holds this
 bit scan_keep_open[NUM_HUBS] = '{default: 1'b0};
 
@@ -151,6 +160,40 @@ function automatic void scan_window_pins(int unsigned h, longint t);
   end
 endfunction
 
+// The chain testbench gives the model a data commit whole at its update pulse. One that a
+// power abort ends has none. The companion takes the data controls in every cycle in which its
+// busy pin is low, so the model's G and shift count are set here from those shifts.
+function automatic void scan_commit_aborted(int unsigned h);
+  logic [31:0] g = lbist_ref[h].generator;
+  int unsigned count = 0;
+  scan_aborted_commits[h]++;
+  if (scan_power_fall[h] < 0) begin
+    fail($sformatf("hub %0d: a data commit ended without an update pulse and without a power abort",
+                   h));
+    return;
+  end
+  if (scan_open_capture[h] >= 0) g = '0;
+  foreach (scan_open_shift_cycles[h][k]) begin
+    if (scan_open_shift_busy[h][k]) break;
+    g = lbm_gen_step(g, scan_open_shift_bits[h][k]);
+    count++;
+  end
+  scan_aborted_shifts[h] = count;
+  lbist_ref[h].generator = g;
+  lbist_ref[h].shift_count = count;
+  note($sformatf("hub %0d: data commit stopped by a power abort, %0d of its %0d shifts with the busy pin low, the last in cycle %0d after the power input fell",
+                 h, count, scan_open_shift_cycles[h].size(),
+                 (count == 0) ? -1 : scan_open_shift_cycles[h][count-1] - scan_power_fall[h]));
+endfunction
+
+// G after the first shifts of the last aborted commit, as the chain inputs show it in SCAN
+function automatic logic [63:0] scan_aborted_inputs(int unsigned h, int unsigned shifts);
+  logic [31:0] g = '0;
+  for (int k = 0; k < shifts && k < scan_open_shift_bits[h].size(); k++)
+    g = lbm_gen_step(g, scan_open_shift_bits[h][k]);
+  return lbm_phase_shift(g);
+endfunction
+
 function automatic void scan_watch(int unsigned h, logic rst_n);
   logic [MAX_SEGS-1:0] sel = seg_sel_of(h);
   logic wake = domain_wake[h];
@@ -188,6 +231,11 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
   scan_any_open[h] = sel !== '0;
   if (sel[lbist_dat_seg(h)] === 1'b1) begin
     if (!scan_dat_open[h]) begin
+      scan_open_capture[h] = -1;
+      scan_open_shift_cycles[h].delete();
+      scan_open_shift_bits[h].delete();
+      scan_open_shift_busy[h].delete();
+      scan_open_updated[h] = 1'b0;
       scan_selects[h]++;
       if (scan_record_on[h]) begin
         scan_select_cycles[h].push_back(t);
@@ -196,6 +244,13 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
       end
     end
     scan_dat_open[h] = 1'b1;
+    if (seg_capture[h] === 1'b1) scan_open_capture[h] = t;
+    if (seg_shift[h] === 1'b1) begin
+      scan_open_shift_cycles[h].push_back(t);
+      scan_open_shift_bits[h].push_back(seg_tdi[h] === 1'b1);
+      scan_open_shift_busy[h].push_back(lbist_dat_busy[h] !== 1'b0);
+    end
+    if (seg_update[h] === 1'b1) scan_open_updated[h] = 1'b1;
     if (seg_update[h] === 1'b1) begin
       scan_updates[h]++;
       scan_update_cycle[h] = t;
@@ -206,6 +261,7 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
       scan_window_u[h] = t;
     end
   end else begin
+    if (scan_dat_open[h] && !scan_open_updated[h]) scan_commit_aborted(h);
     scan_dat_open[h] = 1'b0;
   end
 
@@ -726,7 +782,7 @@ task automatic scan_check_quiet(int unsigned h, string what);
 endtask
 
 // a data commit in flight when power goes; the aborted bank, the state, a new start
-task automatic scan_power_case(int unsigned h, bit by_wake);
+task automatic scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
   string what = by_wake ? "wake request off" : "power good off";
   int unsigned n;
   int unsigned known;
@@ -743,8 +799,9 @@ task automatic scan_power_case(int unsigned h, bit by_wake);
   // the read field again before the next start.
   lbist_op(h, LBM_OP_NOP, LBM_FIELD_LENGTH, captured);
 
-  // the commit in flight, its answer collected after the stop
-  scan_load(h, SCAN_DATA_BANK, scan_draw(n), n, {what, " pattern 1"});
+  // The commit in flight, its answer collected after the stop. With zero tester bits G stays 0
+  // whatever number of its shifts the companion takes before the abort.
+  scan_load(h, SCAN_DATA_BANK, zero_bits ? '0 : scan_draw(n), n, {what, " pattern 1"});
   sh_drain(what);
   scan_commit(h, SCAN_DATA_BANK, n, {what, " pattern 1"});
   scan_quiet_after[h] = -1;
@@ -793,15 +850,43 @@ task automatic scan_power_case(int unsigned h, bit by_wake);
   expect_status(h, captured[CTL_BITS-1:32], LBM_STATE_ABORTED, LBM_RESULT_NO_POWER,
                 {what, " awake again"});
   scan_start(h, {what, " start again"});
+  if (!zero_bits) scan_check_aborted_inputs(h, what);
   scan_patterns_together(hubs, 2, {what, " again"});
   scan_summary(h, what);
 endtask
 
+// G holds the steps of the aborted commit's shifts that the companion took, and a start keeps it
+task automatic scan_check_aborted_inputs(int unsigned h, string what);
+  logic [63:0] width_mask = (64'(1) << lbist_chains(h)) - 1;
+  logic [63:0] si = lbist_chain_si(h) & width_mask;
+  int unsigned n = scan_aborted_shifts[h];
+  hub_edge(h);
+  si = lbist_chain_si(h) & width_mask;
+  if (si === (scan_aborted_inputs(h, n) & width_mask)) return;
+  for (int k = 0; k <= n + 4; k++) begin
+    if (si === (scan_aborted_inputs(h, k) & width_mask)) begin
+      fail($sformatf("%s: hub %0d chain inputs in SCAN show G after %0d shifts of the aborted commit; %0d shifts came with the busy pin low",
+                     what, h, k, n));
+      return;
+    end
+  end
+  fail($sformatf("%s: hub %0d chain inputs in SCAN %h match no number of shifts of the aborted commit",
+                 what, h, si));
+endtask
+
 task automatic test_scan_power_off();
   mem_setup();
-  scan_power_case(1, 1'b0);
-  if (!failed) scan_power_case(2, 1'b1);
+  scan_power_case(1, 1'b0, 1'b1);
+  if (!failed) scan_power_case(2, 1'b1, 1'b1);
   lbist_wrap_up("scan power off");
+endtask
+
+// G after a power abort in mid-commit, kept by the next START_SCAN
+task automatic test_scan_abort_generator();
+  mem_setup();
+  scan_power_case(1, 1'b0, 1'b0);
+  scan_power_case(2, 1'b1, 1'b0);
+  lbist_wrap_up("scan abort generator");
 endtask
 
 // patterns on hub 1 while its march boot repairs three instances
@@ -1255,6 +1340,7 @@ function automatic bit is_scan_test(string name);
     "scan_lb3",
     "scan_lb3_hub2",
     "scan_power_off",
+    "scan_abort_generator",
     "scan_boot",
     "scan_cost": return 1'b1;
     default: return name.len() > 11 && name.substr(0, 10) == "scan_noise_";
@@ -1329,6 +1415,14 @@ initial begin
   while (!scan_started) @(scan_started);
   if (scan_selected == "scan_power_off") begin
     test_scan_power_off();
+    scan_finished = 1'b1;
+  end
+end
+
+initial begin
+  while (!scan_started) @(scan_started);
+  if (scan_selected == "scan_abort_generator") begin
+    test_scan_abort_generator();
     scan_finished = 1'b1;
   end
 end
