@@ -14,7 +14,7 @@ import zlib
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
 
-USAGE = "expected NAME FILELIST TOP SEED [PLUSARGS] [except=SIM] [start=x|random[:SEED]]"
+USAGE = "expected NAME FILELIST TOP SEED [PLUSARGS] [except=SIM] [start=x|random[:SEED]] [module=NAME]"
 
 
 def read_list(path):
@@ -30,8 +30,9 @@ def read_list(path):
         args = [field for field in fields[4:] if field.startswith("+")]
         excluded = [field[len("except="):] for field in fields[4:] if field.startswith("except=")]
         starts = [field[len("start="):] for field in fields[4:] if field.startswith("start=")]
-        if len(args) + len(excluded) + len(starts) != len(fields) - 4 or not all(excluded) \
-                or len(starts) > 1:
+        modules = [field[len("module="):] for field in fields[4:] if field.startswith("module=")]
+        if len(args) + len(excluded) + len(starts) + len(modules) != len(fields) - 4 \
+                or not all(excluded) or len(starts) > 1 or len(modules) > 1 or not all(modules):
             sys.exit(f"{path}:{number}: {USAGE}")
         start, start_seed = "", ""
         if starts:
@@ -42,7 +43,8 @@ def read_list(path):
             if start == "random" and not start_seed:
                 start_seed = str(zlib.crc32(name.encode()) & 0x7fffffff)
         tests.append({"name": name, "filelist": filelist, "top": top, "seed": seed, "args": args,
-                      "except": set(excluded), "start": start, "start_seed": start_seed})
+                      "except": set(excluded), "start": start, "start_seed": start_seed,
+                      "module": modules[0] if modules else ""})
     return tests
 
 
@@ -110,6 +112,8 @@ def build(sim, driver, filelist, top, build_root, threads):
 
 
 def run(sim, driver, test, build_root, timeout, module):
+    # an entry may name its own module, such as a unit testbench's design
+    module = test.get("module") or module
     folder = build_folder(build_root, sim, test["filelist"], test["top"])
     log = build_root / sim / "logs" / f"{test['name']}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
