@@ -1,0 +1,1034 @@
+`timescale 1ns / 1ps
+
+module tb_lbist
+  import sbr_domain_pkg::*;
+  import sbr_lbist_model_pkg::*;
+  import tb_lbist_pkg::*;
+#(
+    parameter int unsigned NUM_CHAINS = 32,
+    parameter int unsigned MAX_LENGTH = 64
+);
+
+  localparam longint WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned ABORT_CYCLES = 64;
+  localparam int unsigned SYNC_MARGIN = 4;
+  localparam int unsigned MAX_MESSAGES = 30;
+
+  logic clk = 1'b0;
+  always #5 clk = !clk;
+
+  logic rst_n = 1'b0;
+  logic pwr_good = 1'b0;
+  logic wake_req = 1'b0;
+  logic ctl_sel = 1'b0;
+  logic dat_sel = 1'b0;
+  logic seg_capture = 1'b0;
+  logic seg_shift = 1'b0;
+  logic seg_update = 1'b0;
+  logic seg_tdi = 1'b0;
+  logic ctl_tdo;
+  logic dat_tdo;
+  logic dat_busy;
+  logic test_mode;
+  logic scan_en;
+  logic clk_en;
+  logic [NUM_CHAINS-1:0] chain_si;
+  logic [NUM_CHAINS-1:0] chain_so;
+  logic awake_in;
+
+  assign awake_in = pwr_good && wake_req;
+
+  sbr_lbist #(
+      .NUM_CHAINS(NUM_CHAINS)
+  ) u_lbist (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_pwr_good   (pwr_good),
+      .i_wake_req   (wake_req),
+      .i_ctl_sel    (ctl_sel),
+      .i_dat_sel    (dat_sel),
+      .i_seg_capture(seg_capture),
+      .i_seg_shift  (seg_shift),
+      .i_seg_update (seg_update),
+      .i_seg_tdi    (seg_tdi),
+      .o_ctl_tdo    (ctl_tdo),
+      .o_dat_tdo    (dat_tdo),
+      .o_dat_busy   (dat_busy),
+      .o_test_mode  (test_mode),
+      .o_scan_en    (scan_en),
+      .o_clk_en     (clk_en),
+      .o_chain_si   (chain_si),
+      .i_chain_so   (chain_so)
+  );
+
+  sbr_domain #(
+      .NUM_CHAINS(NUM_CHAINS),
+      .MAX_LENGTH(MAX_LENGTH)
+  ) u_domain (
+      .i_clk      (clk),
+      .i_wake     (awake_in),
+      .i_test_mode(test_mode),
+      .i_scan_en  (scan_en),
+      .i_clk_en   (clk_en),
+      .i_chain_si (chain_si),
+      .o_chain_so (chain_so)
+  );
+
+  // reporting
+  string test_name = "unit_lbist";
+  int unsigned errors = 0;
+  string first_error = "";
+
+  function automatic void error(string msg);
+    errors++;
+    if (first_error == "") first_error = msg;
+    if (errors <= MAX_MESSAGES) $display("%0t cycle %0d: ERROR %s", $time, cycle, msg);
+  endfunction
+
+  function automatic void note(string msg);
+    $display("%0t cycle %0d: %s", $time, cycle, msg);
+  endfunction
+
+  // cycle t runs from edge t - 1 to edge t
+  longint cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL %s: watchdog after %0d cycles", test_name, cycle);
+      $fatal(1);
+    end
+  end
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic wait_cycles(longint count);
+    repeat (count) step();
+  endtask
+
+  // after this, the driver is in cycle t
+  task automatic wait_until(longint t);
+    if (cycle > t) error($sformatf("test: cycle %0d already past", t));
+    while (cycle < t) step();
+  endtask
+
+  // after the pin monitor of the current cycle has run
+  task automatic after_monitor();
+    @(negedge clk);
+    #1;
+  endtask
+
+  // reset edges and the synchronized wake, as the companion sees them
+  bit reset_edge = 1'b0;
+  bit [1:0] out_of_reset = '0;
+  bit [1:0] awake_sync = '0;
+  longint awake_changed = -100;
+  longint power_fell = -1;
+  always @(posedge clk) begin
+    reset_edge   <= !rst_n;
+    out_of_reset <= {out_of_reset[0], rst_n};
+    awake_sync   <= {awake_sync[0], awake_in};
+  end
+
+  function automatic bit awake_now();
+    return awake_sync[1];
+  endfunction
+
+  // prediction
+  ctl_expect ctl;
+  sbr_domain_cfg domain_cfg;
+  lbm_lbist model;
+
+  cycle_t plan[longint];
+  cycle_t steady = CYCLE_IDLE;
+  bit checking = 1'b0;
+  longint loose_until = -1;
+
+  function automatic cycle_t expect_at(longint t);
+    if (plan.exists(t)) return plan[t];
+    return steady;
+  endfunction
+
+  function automatic void plan_cut(longint v);
+    longint t;
+    while (plan.last(t) && t > v) plan.delete(t);
+    while (plan.first(t) && t < v - 4) plan.delete(t);
+  endfunction
+
+  function automatic longint window_end(longint a);
+    return a + 2 * ctl.field_value[LBM_FIELD_SETTLE] +
+        (ctl.field_value[LBM_FIELD_PULSES] - 1) * ctl.field_value[LBM_FIELD_INTERVAL] + 2;
+  endfunction
+
+  function automatic void plan_window(longint a);
+    longint r = window_end(a);
+    for (longint t = a; t <= r; t++) begin
+      cycle_t e = expect_at(t);
+      e.state = LBM_STATE_WINDOW;
+      e.test_mode = 1'b1;
+      e.scan_en = t == r;
+      e.clk_en = 1'b0;
+      e.busy = 1'b1;
+      e.window_end = t == r;
+      plan[t] = e;
+    end
+    for (int unsigned k = 0; k < ctl.field_value[LBM_FIELD_PULSES]; k++) begin
+      plan[a+1+ctl.field_value[LBM_FIELD_SETTLE]+k*ctl.field_value[LBM_FIELD_INTERVAL]].clk_en = 1'b1;
+    end
+  endfunction
+
+  // logic bist run from the formulas of the specification
+  longint run_start;
+  longint run_done;
+  longint run_shifts [$];
+  longint run_windows[$];
+
+  function automatic void plan_bist(longint v);
+    longint patterns = ctl.field_value[LBM_FIELD_PATTERNS];
+    longint length = ctl.field_value[LBM_FIELD_LENGTH];
+    longint rate = ctl.field_value[LBM_FIELD_RATE];
+    longint settle = ctl.field_value[LBM_FIELD_SETTLE];
+    longint pulses = ctl.field_value[LBM_FIELD_PULSES];
+    longint interval = ctl.field_value[LBM_FIELD_INTERVAL];
+    cycle_t run = held_cycle(LBM_STATE_BIST);
+    longint c = v + 3;
+    longint from = v + 1;
+    longint e;
+    plan_cut(v);
+    run_start = v;
+    run_shifts.delete();
+    run_windows.delete();
+    for (longint p = 0; p <= patterns; p++) begin
+      for (longint t = from; t <= c + (length - 1) * rate; t++) plan[t] = run;
+      for (longint k = 0; k < length; k++) begin
+        plan[c+k*rate].clk_en = 1'b1;
+        run_shifts.push_back(c + k * rate);
+      end
+      if (p < patterns) begin
+        run_windows.push_back(c + (length - 1) * rate + 1);
+        plan_window(c + (length - 1) * rate + 1);
+        from = window_end(c + (length - 1) * rate + 1) + 1;
+        c = c + (length - 1) * rate + 2 * settle + (pulses - 1) * interval + 5;
+      end
+    end
+    e = c + (length - 1) * rate;
+    run.scan_en = 1'b0;
+    plan[e+1] = run;
+    steady = held_cycle(LBM_STATE_DONE);
+    run_done = e + 2;
+    if (run_done - v != (patterns + 1) * (length - 1) * rate +
+        patterns * (2 * settle + (pulses - 1) * interval + 5) + 5)
+      error("test: run plan differs from T");
+  endfunction
+
+  // scoreboard of the generator, the chain inputs and the compaction, fed by the domain's pins
+  logic [31:0] gen = '0;
+  bit gen_known = 1'b1;
+  bit bist_mode = 1'b0;
+  longint chain_shifts = 0;
+  logic [31:0] gen_for_shift[longint];
+  logic [63:0] loads[$];
+  int unsigned scan_count = 0;
+  logic [NUM_CHAINS-1:0] so_last = '0;
+  logic [NUM_CHAINS-1:0] so_before = '0;
+  logic [63:0] masked_last = '0;
+  bit compare_loads = 1'b1;
+
+  function automatic logic [NUM_CHAINS-1:0] phase_shift(logic [31:0] g);
+    logic [63:0] all = lbm_phase_shift(g);
+    return all[NUM_CHAINS-1:0];
+  endfunction
+
+  function automatic logic [63:0] widen(logic [NUM_CHAINS-1:0] bits);
+    logic [63:0] wide = '0;
+    wide[NUM_CHAINS-1:0] = bits;
+    return wide;
+  endfunction
+
+  function automatic logic [63:0] masked_now();
+    return lbm_masked(NUM_CHAINS, ctl.field_value[LBM_FIELD_MASK_LO],
+                      ctl.field_value[LBM_FIELD_MASK_HI]);
+  endfunction
+
+  // the domain's cells after a load, against the chain inputs of the load's shifts
+  function automatic void check_loads();
+    int unsigned size = loads.size();
+    int unsigned wrong = 0;
+    for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+      for (int unsigned q = 0; q < domain_cfg.get_length(c) && q < size; q++) begin
+        if (u_domain.get_cell(c, q) !== loads[size-1-q][c]) begin
+          if (wrong == 0)
+            error($sformatf(
+                  "chain %0d cell %0d loaded %b, chain input of shift %0d was %b",
+                  c,
+                  q,
+                  u_domain.get_cell(
+                      c, q
+                  ),
+                  size - 1 - q,
+                  loads[size-1-q][c]
+                  ));
+          wrong++;
+        end
+      end
+    end
+    if (wrong > 1) error($sformatf("%0d loaded cells wrong in all", wrong));
+  endfunction
+
+  task automatic scoreboard(cycle_t e);
+    bit shift_seen = test_mode === 1'b1 && clk_en === 1'b1 && scan_en === 1'b1;
+    bit pulse_seen = test_mode === 1'b1 && clk_en === 1'b1 && scan_en === 1'b0;
+    logic [63:0] masked = masked_now();
+    bit expected_tdo;
+
+    if (shift_seen) begin
+      logic [31:0] g;
+      bit g_known = 1'b1;
+      if (bist_mode) begin
+        gen = lbm_gen_step(gen, 1'b0);
+        g = gen;
+        g_known = gen_known;
+      end else if (gen_for_shift.exists(cycle)) begin
+        g = gen_for_shift[cycle];
+        gen_for_shift.delete(cycle);
+      end else begin
+        g_known = 1'b0;
+        error("chain shift with no data shift two cycles before it");
+      end
+      if (g_known && chain_si !== phase_shift(g))
+        error($sformatf(
+              "chain shift %0d: chain inputs %h, phase shifter gives %h",
+              chain_shifts,
+              chain_si,
+              phase_shift(
+                  g
+              )
+              ));
+      if (bist_mode && chain_shifts >= ctl.field_value[LBM_FIELD_LENGTH]) begin
+        ctl.signature = lbm_misr_step(ctl.signature, lbm_fold(widen(chain_so), masked));
+        ctl.signature_settled = cycle + 3;
+      end
+      loads.push_back(widen(chain_si));
+      chain_shifts++;
+    end
+    if (pulse_seen) begin
+      if (loads.size() != 0 && compare_loads) check_loads();
+      loads.delete();
+    end
+
+    // the data segment's bit follows the chain outputs by two edges
+    if (out_of_reset == 2'b11) begin
+      expected_tdo = lbm_compact(widen(so_before), masked_last);
+      if (!$isunknown(expected_tdo) && dat_tdo !== expected_tdo)
+        error($sformatf(
+              "o_dat_tdo %b, compacted outputs of two cycles before %b", dat_tdo, expected_tdo));
+    end
+    so_before = so_last;
+    so_last = chain_so;
+    masked_last = masked;
+  endtask
+
+  // pins in every cycle
+  int unsigned pin_errors = 0;
+
+  function automatic void pin_error(string msg);
+    pin_errors++;
+    if (pin_errors <= 10) error(msg);
+  endfunction
+
+  always @(negedge clk) begin
+    cycle_t e;
+    if (reset_edge) begin
+      if (ctl_tdo !== 1'b0 || dat_tdo !== 1'b0 || dat_busy !== 1'b0 || test_mode !== 1'b0 ||
+          scan_en !== 1'b0 || clk_en !== 1'b0 || chain_si !== '0)
+        pin_error($sformatf(
+                  "outputs in reset: ctl_tdo %b dat_tdo %b busy %b test %b scan %b clk %b si %h",
+                  ctl_tdo,
+                  dat_tdo,
+                  dat_busy,
+                  test_mode,
+                  scan_en,
+                  clk_en,
+                  chain_si
+                  ));
+    end else if (checking) begin
+      // a fall of the synchronized wake in test mode starts the abort
+      e = expect_at(cycle);
+      if (!awake_now() && e.test_mode && loose_until < cycle) begin
+        longint deadline = power_fell + ABORT_CYCLES;
+        for (longint t = cycle + 1; t <= deadline; t++)
+        if (expect_at(t).window_end) ctl.pattern_count_loose = 1'b1;
+        plan_cut(cycle);
+        steady = held_cycle(LBM_STATE_ABORTED);
+        loose_until = deadline;
+        gen_known = 1'b0;
+        if (model != null) model.set_awake(1'b0, cycle);
+      end
+
+      if (e.window_end && cycle > loose_until) ctl.pattern_count++;
+      if (cycle > loose_until) begin
+        if (test_mode !== e.test_mode || scan_en !== e.scan_en || clk_en !== e.clk_en ||
+            dat_busy !== e.busy)
+          pin_error($sformatf(
+                    "pins test %b scan %b clk %b busy %b, expected %b %b %b %b in state %s",
+                    test_mode,
+                    scan_en,
+                    clk_en,
+                    dat_busy,
+                    e.test_mode,
+                    e.scan_en,
+                    e.clk_en,
+                    e.busy,
+                    state_name(
+                        e.state
+                    )
+                    ));
+      end
+      if (test_mode !== 1'b1 && (scan_en !== 1'b0 || clk_en !== 1'b0 || chain_si !== '0))
+        pin_error($sformatf("outside test mode: scan %b clk %b si %h", scan_en, clk_en, chain_si));
+      scoreboard(e);
+    end
+  end
+
+  // the scan enable never changes in a cycle with the clock enabled
+  logic scan_en_before = 1'b0;
+  always @(negedge clk) begin
+    if (checking && clk_en === 1'b1 && scan_en !== scan_en_before)
+      error($sformatf("o_scan_en changed to %b in a cycle with o_clk_en high", scan_en));
+    scan_en_before = scan_en;
+  end
+
+  // segment interface, one step per cycle as the hub's commit engine drives it; one driver
+  // process serves every commit, so that the simulator builds its body once
+  // a data commit carries random bits drawn by the driver, a control commit its word
+  typedef struct {
+    bit data;
+    bit capture;
+    int unsigned length;
+    logic [CTL_BITS-1:0] word;
+    longint select_cycle;
+    bit early;
+    int expect_result;
+  } request_t;
+
+  request_t requests[$];
+  int unsigned commits_issued = 0;
+  int unsigned commits_done = 0;
+  bank_t commit_captured;
+  int unsigned commits_cut = 0;
+  longint capture_cycle;
+  longint update_cycle;
+
+  // a step of the hub, which drives nothing from the first reset edge on; the reset
+  // changes half a step earlier, so the hub sees it in the same cycle as the companion
+  task automatic hub_step(output bit cut);
+    step();
+    cut = reset_edge && !rst_n;
+    if (cut) begin
+      ctl_sel = 1'b0;
+      dat_sel = 1'b0;
+      seg_capture = 1'b0;
+      seg_shift = 1'b0;
+      seg_update = 1'b0;
+      seg_tdi = 1'b0;
+    end
+  endtask
+
+  // an early select rises with the first step, as in the first cycle after a reset
+  bank_t commit_bits;
+  bank_t data_sent;
+
+  initial begin : driver
+    request_t r;
+    bit cut;
+    forever begin
+      wait (requests.size() != 0);
+      r = requests.pop_front();
+      commit_captured = '0;
+      if (r.data) commit_bits = random_bank();
+      else commit_bits = {'0, r.word};
+
+      cut = 1'b0;
+      if (r.select_cycle > 0) begin
+        if (cycle >= r.select_cycle)
+          error($sformatf("test: select cycle %0d already past", r.select_cycle));
+        while (cycle < r.select_cycle - 1) step();
+      end
+      if (!r.early) begin
+        hub_step(cut);
+        if (!cut) begin
+          if (r.data) dat_sel = 1'b1;
+          else ctl_sel = 1'b1;
+          after_monitor();
+          if (r.data) data_select_taken();
+        end
+      end
+      if (r.capture && !cut) begin
+        hub_step(cut);
+        if (!cut) begin
+          if (r.data) dat_sel = 1'b1;
+          else ctl_sel = 1'b1;
+          seg_capture   = 1'b1;
+          capture_cycle = cycle;
+          after_monitor();
+          if (r.data) data_capture_taken();
+          else ctl_capture_taken();
+        end
+      end
+      for (int unsigned k = 0; k < r.length && !cut; k++) begin
+        hub_step(cut);
+        if (!cut) begin
+          if (r.data) dat_sel = 1'b1;
+          else ctl_sel = 1'b1;
+          seg_capture = 1'b0;
+          seg_shift = 1'b1;
+          seg_tdi = commit_bits[k];
+          @(negedge clk);
+          commit_captured[k] = r.data ? dat_tdo : ctl_tdo;
+          if (r.data) begin
+            #1;
+            data_shift_taken(k, commit_bits[k]);
+          end
+        end
+      end
+      if (!cut) begin
+        hub_step(cut);
+        if (!cut) begin
+          seg_capture = 1'b0;
+          seg_shift = 1'b0;
+          seg_tdi = 1'b0;
+          seg_update = 1'b1;
+          update_cycle = cycle;
+          after_monitor();
+          if (r.data) data_update_taken(r.length, r.capture, commit_bits);
+          else ctl_update_taken(r.word);
+        end
+      end
+      if (!cut) begin
+        hub_step(cut);
+        seg_update = 1'b0;
+        ctl_sel = 1'b0;
+        dat_sel = 1'b0;
+      end
+      if (cut) commits_cut++;
+      else if (!r.data) ctl_commit_done(r);
+      else begin
+        data_captured = commit_captured;
+        data_sent = commit_bits;
+      end
+      commits_done++;
+    end
+  end
+
+  function automatic int unsigned commit_push(bit data, bit capture, int unsigned length,
+                                              logic [CTL_BITS-1:0] word, longint select_cycle = -1,
+                                              bit early = 1'b0, int expect_result = -1);
+    request_t r;
+    r.data = data;
+    r.capture = capture;
+    r.length = length;
+    r.word = word;
+    r.select_cycle = select_cycle;
+    r.early = early;
+    r.expect_result = expect_result;
+    requests.push_back(r);
+    commits_issued++;
+    return commits_issued - 1;
+  endfunction
+
+  task automatic commit_wait(int unsigned ticket);
+    wait (commits_done > ticket);
+  endtask
+
+
+  // control segment
+  logic [CTL_BITS-1:0] ctl_expected;
+  logic [CTL_BITS-1:0] ctl_compared;
+  int unsigned ctl_last_result;
+
+  function automatic void ctl_capture_taken();
+    int unsigned state = expect_at(capture_cycle).state;
+    ctl_expected = ctl.word(state);
+    ctl_compared = '1;
+    if (capture_cycle <= loose_until) begin
+      ctl_compared = '0;
+    end else begin
+      if (ctl.read_field == LBM_FIELD_SIGNATURE && capture_cycle < ctl.signature_settled)
+        ctl_compared[31:0] = '0;
+      if (ctl.read_field == LBM_FIELD_PATTERN_COUNT && ctl.pattern_count_loose)
+        ctl_compared[0] = 1'b0;
+      for (int unsigned b = 0; b < 32; b++) if ($isunknown(ctl_expected[b])) ctl_compared[b] = 1'b0;
+    end
+  endfunction
+
+  function automatic string describe_word(logic [CTL_BITS-1:0] word);
+    return $sformatf(
+        "state %s result %s length error %b value %h",
+        state_name(
+            word[34:32]
+        ),
+        result_name(
+            word[38:35]
+        ),
+        word[39],
+        word[31:0]
+    );
+  endfunction
+
+  function automatic void ctl_update_taken(logic [CTL_BITS-1:0] word);
+    int unsigned op = word[38:36];
+    int unsigned field = word[35:32];
+    int unsigned state = expect_at(update_cycle).state;
+    bit running;
+    if (update_cycle <= loose_until)
+      error("test: control update while an abort may still be taken");
+    if (op inside {LBM_OP_WRITE, LBM_OP_START_BIST, LBM_OP_START_SCAN} &&
+        update_cycle - awake_changed < SYNC_MARGIN)
+      error("test: update too close to a change of the power inputs");
+    running = state inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN};
+    ctl_last_result = ctl.apply(op, field, word[31:0], state, awake_now());
+    if (model != null) model_update(word);
+    if (ctl_last_result != LBM_RESULT_OK) return;
+    case (op)
+      LBM_OP_START_BIST: begin
+        plan_bist(update_cycle);
+        bist_mode = 1'b1;
+        gen = ctl.field_value[LBM_FIELD_SEED];
+        gen_known = 1'b1;
+        chain_shifts = 0;
+        loads.delete();
+      end
+      LBM_OP_START_SCAN: begin
+        plan_cut(update_cycle);
+        steady = held_cycle(LBM_STATE_SCAN);
+        bist_mode = 1'b0;
+        gen_for_shift.delete();
+        scan_count = 0;
+        loads.delete();
+      end
+      LBM_OP_STOP: begin
+        if (running) begin
+          plan_cut(update_cycle);
+          steady = held_cycle(LBM_STATE_STOPPED);
+          gen_known = 1'b0;
+          gen_for_shift.delete();
+        end
+      end
+      LBM_OP_EXIT: begin
+        plan_cut(update_cycle);
+        steady = held_cycle(LBM_STATE_IDLE);
+        if (running) gen_known = 1'b0;
+        gen_for_shift.delete();
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // one control commit of 40 bits; the driver checks the captured word against the
+  // prediction, and the predicted result against the one the test states
+  logic [CTL_BITS-1:0] ctl_captured;
+
+  function automatic void ctl_commit_done(request_t r);
+    ctl_captured = commit_captured[CTL_BITS-1:0];
+    if (r.capture && ((ctl_captured ^ ctl_expected) & ctl_compared) != '0)
+      error($sformatf(
+            "control capture in cycle %0d: seen %s, expected %s",
+            capture_cycle,
+            describe_word(
+                ctl_captured
+            ),
+            describe_word(
+                ctl_expected
+            )
+            ));
+    if (r.expect_result >= 0 && ctl_last_result != r.expect_result)
+      error($sformatf(
+            "test: %s field %0d predicted %s, the test expects %s",
+            op_name(
+                r.word[38:36]
+            ),
+            r.word[35:32],
+            result_name(
+                ctl_last_result
+            ),
+            result_name(
+                r.expect_result
+            )
+            ));
+  endfunction
+
+  function automatic int unsigned ctl_push(int unsigned op, int unsigned field, logic [31:0] value,
+                                           bit capture, longint select_cycle, int expect_result);
+    return commit_push(1'b0, capture, CTL_BITS, ctl_word(op, field, value), select_cycle, 1'b0,
+                       expect_result);
+  endfunction
+
+  task automatic ctl_commit(int unsigned op, int unsigned field, logic [31:0] value,
+                            bit capture = 1'b1, longint select_cycle = -1);
+    commit_wait(ctl_push(op, field, value, capture, select_cycle, -1));
+  endtask
+
+  // an op whose predicted result the test states, so the next capture shows it
+  task automatic ctl_op(int unsigned op, int unsigned field, logic [31:0] value,
+                        int unsigned expected_result = LBM_RESULT_OK);
+    commit_wait(ctl_push(op, field, value, 1'b1, -1, expected_result));
+  endtask
+
+  task automatic write_field(int unsigned field, logic [31:0] value,
+                             int unsigned expected_result = LBM_RESULT_OK);
+    commit_wait(ctl_push(LBM_OP_WRITE, field, value, 1'b1, -1, expected_result));
+  endtask
+
+  task automatic status();
+    commit_wait(ctl_push(LBM_OP_NOP, ctl.read_field, '0, 1'b1, -1, -1));
+  endtask
+
+  // data segment
+  bank_t data_captured;
+  bit data_taken;
+
+  // a commit without capture counts its own shifts all the same
+  function automatic void data_select_taken();
+    if (expect_at(cycle).busy) return;
+    scan_count = 0;
+  endfunction
+
+  function automatic void data_capture_taken();
+    if (expect_at(capture_cycle).busy) return;
+    gen = '0;
+    gen_known = 1'b1;
+    scan_count = 0;
+  endfunction
+
+  function automatic void data_shift_taken(int unsigned k, bit tdi);
+    cycle_t e;
+    if (expect_at(cycle).busy) return;
+    gen = lbm_gen_step(gen, tdi);
+    scan_count++;
+    if (scan_count > ctl.warmup()) begin
+      if (gen_known) gen_for_shift[cycle+2] = gen;
+      e = expect_at(cycle + 2);
+      e.clk_en = 1'b1;
+      plan[cycle+2] = e;
+    end
+  endfunction
+
+  function automatic void data_update_taken(int unsigned length, bit capture, bank_t bits);
+    cycle_t e;
+    data_taken = !expect_at(update_cycle).busy;
+    if (!data_taken) return;
+    ctl.shift_count = 13'(scan_count);
+    if (scan_count != ctl.warmup() + ctl.length() + DEPTH) ctl.length_error = 1'b1;
+    e = expect_at(update_cycle + 1);
+    e.busy = 1'b1;
+    plan[update_cycle+1] = e;
+    plan_window(update_cycle + 2);
+    if (model != null) model_data_commit(bits, length, capture);
+  endfunction
+
+  task automatic data_commit(int unsigned length, bit capture = 1'b1, longint select_cycle = -1);
+    commit_wait(commit_push(1'b1, capture, length, '0, select_cycle));
+  endtask
+
+  // the hub decides a commit with the busy bit it samples in that cycle, and a busy
+  // answer means the commit does not start
+  int unsigned refusals = 0;
+
+  task automatic hub_data_commit(input int unsigned length, input bit capture, input longint decide,
+                                 output bit refused);
+    wait_until(decide);
+    @(negedge clk);
+    refused = dat_busy === 1'b1;
+    if (refused != expect_at(decide).busy)
+      error($sformatf(
+            "busy sampled %b at the decision, expected %b", dat_busy, expect_at(decide).busy));
+    if (refused) begin
+      refusals++;
+      return;
+    end
+    data_commit(length, capture, decide + 1);
+  endtask
+
+  // a pattern sent again at every cycle until the hub takes it
+  task automatic scan_pattern(int unsigned length, bit capture = 1'b1);
+    bit refused = 1'b1;
+    longint decide = cycle;
+    while (refused) begin
+      hub_data_commit(length, capture, decide, refused);
+      decide = cycle + 1;
+    end
+  endtask
+
+  function automatic bank_t random_bank();
+    bank_t bits;
+    for (int unsigned w = 0; w < COMMIT_BITS / 32; w++) bits[w*32+:32] = $urandom;
+    return bits;
+  endfunction
+
+  // configuration as fields written one by one
+  task automatic configure(logic [31:0] seed, int unsigned patterns, int unsigned length,
+                           int unsigned pulses, int unsigned interval, int unsigned settle,
+                           int unsigned rate, int unsigned warmup = 32);
+    field_write_t writes[$];
+    writes = '{
+        '{LBM_FIELD_SEED, seed},
+        '{LBM_FIELD_PATTERNS, patterns},
+        '{LBM_FIELD_LENGTH, length},
+        '{LBM_FIELD_PULSES, pulses},
+        '{LBM_FIELD_INTERVAL, interval},
+        '{LBM_FIELD_SETTLE, settle},
+        '{LBM_FIELD_RATE, rate},
+        '{LBM_FIELD_WARMUP, warmup}
+    };
+    foreach (writes[i]) write_field(writes[i].field, writes[i].value);
+  endtask
+
+  // the reference model beside the pin prediction
+  bit model_on = 1'b0;
+
+  task automatic model_start();
+    model = new(NUM_CHAINS, domain_cfg);
+  endtask
+
+  function automatic void model_update(logic [CTL_BITS-1:0] word);
+  endfunction
+
+  function automatic void model_data_commit(bank_t bits, int unsigned length, bit capture);
+  endfunction
+
+  function automatic void model_reset();
+  endfunction
+
+  function automatic void model_configure_domain();
+  endfunction
+
+  function automatic void model_check_run(logic [31:0] signature);
+  endfunction
+
+  function automatic void model_check_signature();
+  endfunction
+
+  function automatic void model_check_commit();
+  endfunction
+
+  // reset and power; a control commit may start in the first cycle after the reset
+  task automatic reset_companion(int unsigned cycles = 3, bit first_commit = 1'b0,
+                                 bit first_capture = 1'b1, logic [CTL_BITS-1:0] first_word = '0);
+    int unsigned ticket;
+    @(posedge clk);
+    #0.5;
+    rst_n = 1'b0;
+    wait_cycles(cycles);
+    after_monitor();
+    ctl.reset();
+    plan.delete();
+    steady = CYCLE_IDLE;
+    loose_until = -1;
+    gen = '0;
+    gen_known = 1'b1;
+    bist_mode = 1'b0;
+    gen_for_shift.delete();
+    loads.delete();
+    chain_shifts = 0;
+    scan_count   = 0;
+    if (model != null) model_reset();
+    if (first_commit)
+      ticket = commit_push(1'b0, first_capture, CTL_BITS, first_word, cycle + 1, 1'b1);
+    @(posedge clk);
+    #0.5;
+    rst_n = 1'b1;
+    checking = 1'b1;
+    if (first_commit) commit_wait(ticket);
+  endtask
+
+  task automatic set_power(bit good, bit wake, bit settle = 1'b1);
+    bit was_awake = awake_in;
+    @(posedge clk);
+    #3;
+    pwr_good = good;
+    wake_req = wake;
+    if (awake_in != was_awake) awake_changed = cycle;
+    if (was_awake && !awake_in) power_fell = cycle;
+    if (settle) begin
+      wait_cycles(SYNC_MARGIN + 1);
+      if (loose_until >= cycle) wait_until(loose_until + 1);
+    end
+  endtask
+
+  // domain: chain 0 as long as the chain length field, the others mixed
+  task automatic setup_domain(int unsigned length, int unsigned seed);
+    int unsigned lengths[NUM_CHAINS];
+    void'($urandom(seed));
+    domain_cfg = new(NUM_CHAINS);
+    for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+      lengths[c] = (c == 0) ? length : 1 + $urandom_range(length - 1);
+      if (lengths[c] > MAX_LENGTH) lengths[c] = MAX_LENGTH;
+      domain_cfg.set_length(c, lengths[c]);
+    end
+    domain_cfg.draw_table(seed);
+    u_domain.configure(domain_cfg);
+  endtask
+
+  `include "tests_ctl.svh"
+  `include "tests_bist.svh"
+  `include "tests_scan.svh"
+  `include "tests_stop.svh"
+
+  // one process per test, so that the simulator compiles each apart
+  bit started = 1'b0;
+  bit finished = 1'b0;
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_reset_values") begin
+      test_reset_values();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_fields") begin
+      test_fields();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_ops") begin
+      test_ops();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_bist_signature") begin
+      test_bist_signature();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_bist_rates") begin
+      test_bist_rates();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_window") begin
+      test_window();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_mask") begin
+      test_mask();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_scan") begin
+      test_scan();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_scan_length") begin
+      test_scan_length();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_scan_busy") begin
+      test_scan_busy();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_scan_lb3") begin
+      test_scan_lb3();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_stop") begin
+      test_stop();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_power") begin
+      test_power();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_reset_run") begin
+      test_reset_run();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    int unsigned seed;
+    string names[$] = '{
+        "unit_lbist_reset_values",
+        "unit_lbist_fields",
+        "unit_lbist_ops",
+        "unit_lbist_bist_signature",
+        "unit_lbist_bist_rates",
+        "unit_lbist_window",
+        "unit_lbist_mask",
+        "unit_lbist_scan",
+        "unit_lbist_scan_length",
+        "unit_lbist_scan_busy",
+        "unit_lbist_scan_lb3",
+        "unit_lbist_stop",
+        "unit_lbist_power",
+        "unit_lbist_reset_run"
+    };
+    if (!$value$plusargs("test=%s", test_name)) test_name = "unit_lbist_reset_values";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    ctl = new(NUM_CHAINS);
+    domain_cfg = new(NUM_CHAINS);
+    if (names.find_first_index(n) with (n == test_name).size() == 0) begin
+      $display("FAIL %s: no such test", test_name);
+      $error("no such test");
+      $finish;
+    end
+    started = 1'b1;
+    wait (finished);
+
+    if (errors != 0) begin
+      $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+      $error("%0d errors", errors);
+    end else begin
+      $display("PASS %s", test_name);
+    end
+    $finish;
+  end
+
+endmodule
