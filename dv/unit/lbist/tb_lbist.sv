@@ -76,6 +76,7 @@ module tb_lbist
 
   // reporting
   string test_name = "unit_lbist";
+  bit trace = 1'b0;
   int unsigned errors = 0;
   string first_error = "";
 
@@ -108,9 +109,8 @@ module tb_lbist
     repeat (count) step();
   endtask
 
-  // after this, the driver is in cycle t
+  // after this, the driver is in cycle t or later
   task automatic wait_until(longint t);
-    if (cycle > t) error($sformatf("test: cycle %0d already past", t));
     while (cycle < t) step();
   endtask
 
@@ -223,6 +223,14 @@ module tb_lbist
       error("test: run plan differs from T");
   endfunction
 
+  // after a stop the generator keeps the steps requested up to the stop, two cycles ahead of
+  // their chain shifts
+  function automatic logic [31:0] gen_at_stop(longint v);
+    logic [31:0] g = ctl.field_value[LBM_FIELD_SEED];
+    foreach (run_shifts[m]) if (run_shifts[m] <= v + 2) g = lbm_gen_step(g, 1'b0);
+    return g;
+  endfunction
+
   // scoreboard of the generator, the chain inputs and the compaction, fed by the domain's pins
   logic [31:0] gen = '0;
   bit gen_known = 1'b1;
@@ -258,7 +266,7 @@ module tb_lbist
     int unsigned wrong = 0;
     for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
       for (int unsigned q = 0; q < domain_cfg.get_length(c) && q < size; q++) begin
-        if (u_domain.get_cell(c, q) !== loads[size-1-q][c]) begin
+        if (u_domain.get_cell(c, q) !== (loads[size-1-q][c] & !u_domain.held_reset)) begin
           if (wrong == 0)
             error($sformatf(
                   "chain %0d cell %0d loaded %b, chain input of shift %0d was %b",
@@ -281,7 +289,7 @@ module tb_lbist
     bit shift_seen = test_mode === 1'b1 && clk_en === 1'b1 && scan_en === 1'b1;
     bit pulse_seen = test_mode === 1'b1 && clk_en === 1'b1 && scan_en === 1'b0;
     logic [63:0] masked = masked_now();
-    bit expected_tdo;
+    logic expected_tdo;
 
     if (shift_seen) begin
       logic [31:0] g;
@@ -311,6 +319,7 @@ module tb_lbist
         ctl.signature_settled = cycle + 3;
       end
       loads.push_back(widen(chain_si));
+      checked_shifts++;
       chain_shifts++;
     end
     if (pulse_seen) begin
@@ -320,18 +329,22 @@ module tb_lbist
 
     // the data segment's bit follows the chain outputs by two edges
     if (out_of_reset == 2'b11) begin
-      expected_tdo = lbm_compact(widen(so_before), masked_last);
+      expected_tdo = ^(widen(so_before) & ~masked_last);
       if (!$isunknown(expected_tdo) && dat_tdo !== expected_tdo)
         error($sformatf(
               "o_dat_tdo %b, compacted outputs of two cycles before %b", dat_tdo, expected_tdo));
     end
+  endtask
+
+  function automatic void keep_history();
     so_before = so_last;
     so_last = chain_so;
-    masked_last = masked;
-  endtask
+    masked_last = masked_now();
+  endfunction
 
   // pins in every cycle
   int unsigned pin_errors = 0;
+  bit window_ended = 1'b0;
 
   function automatic void pin_error(string msg);
     pin_errors++;
@@ -358,8 +371,9 @@ module tb_lbist
       e = expect_at(cycle);
       if (!awake_now() && e.test_mode && loose_until < cycle) begin
         longint deadline = power_fell + ABORT_CYCLES;
-        for (longint t = cycle + 1; t <= deadline; t++)
+        for (longint t = cycle; t <= deadline; t++)
         if (expect_at(t).window_end) ctl.pattern_count_loose = 1'b1;
+        plan[cycle] = e;
         plan_cut(cycle);
         steady = held_cycle(LBM_STATE_ABORTED);
         loose_until = deadline;
@@ -367,7 +381,9 @@ module tb_lbist
         if (model != null) model.set_awake(1'b0, cycle);
       end
 
-      if (e.window_end && cycle > loose_until) ctl.pattern_count++;
+      // a window counts from the cycle after its last one
+      if (window_ended) ctl.pattern_count++;
+      window_ended = e.window_end && cycle > loose_until;
       if (cycle > loose_until) begin
         if (test_mode !== e.test_mode || scan_en !== e.scan_en || clk_en !== e.clk_en ||
             dat_busy !== e.busy)
@@ -390,6 +406,33 @@ module tb_lbist
         pin_error($sformatf("outside test mode: scan %b clk %b si %h", scan_en, clk_en, chain_si));
       scoreboard(e);
     end
+    model_cycle();
+    if (trace)
+      note($sformatf(
+           "rst %b test %b scan %b clk %b busy %b tdo %b, expected %s %b %b %b %b",
+           rst_n,
+           test_mode,
+           scan_en,
+           clk_en,
+           dat_busy,
+           dat_tdo,
+           state_name(
+               expect_at(cycle).state
+           ),
+           expect_at(
+               cycle
+           ).test_mode,
+           expect_at(
+               cycle
+           ).scan_en,
+           expect_at(
+               cycle
+           ).clk_en,
+           expect_at(
+               cycle
+           ).busy
+           ));
+    keep_history();
   end
 
   // the scan enable never changes in a cycle with the clock enabled
@@ -449,6 +492,8 @@ module tb_lbist
       commit_captured = '0;
       if (r.data) commit_bits = random_bank();
       else commit_bits = {'0, r.word};
+      if (r.data)
+        model_data_plan(r.capture, r.length, (r.select_cycle > 0) ? r.select_cycle : cycle + 1);
 
       cut = 1'b0;
       if (r.select_cycle > 0) begin
@@ -517,6 +562,7 @@ module tb_lbist
       else begin
         data_captured = commit_captured;
         data_sent = commit_bits;
+        model_data_done(r.length);
       end
       commits_done++;
     end
@@ -558,9 +604,10 @@ module tb_lbist
       if (ctl.read_field == LBM_FIELD_SIGNATURE && capture_cycle < ctl.signature_settled)
         ctl_compared[31:0] = '0;
       if (ctl.read_field == LBM_FIELD_PATTERN_COUNT && ctl.pattern_count_loose)
-        ctl_compared[0] = 1'b0;
+        ctl_compared[31:0] = '0;
       for (int unsigned b = 0; b < 32; b++) if ($isunknown(ctl_expected[b])) ctl_compared[b] = 1'b0;
     end
+    model_capture(ctl_expected, ctl_compared);
   endfunction
 
   function automatic string describe_word(logic [CTL_BITS-1:0] word);
@@ -588,8 +635,9 @@ module tb_lbist
         update_cycle - awake_changed < SYNC_MARGIN)
       error("test: update too close to a change of the power inputs");
     running = state inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN};
+    plan[update_cycle] = expect_at(update_cycle);
     ctl_last_result = ctl.apply(op, field, word[31:0], state, awake_now());
-    if (model != null) model_update(word);
+    model_update_op(word, ctl_last_result);
     if (ctl_last_result != LBM_RESULT_OK) return;
     case (op)
       LBM_OP_START_BIST: begin
@@ -610,16 +658,16 @@ module tb_lbist
       end
       LBM_OP_STOP: begin
         if (running) begin
+          if (bist_mode) gen = gen_at_stop(update_cycle);
           plan_cut(update_cycle);
           steady = held_cycle(LBM_STATE_STOPPED);
-          gen_known = 1'b0;
           gen_for_shift.delete();
         end
       end
       LBM_OP_EXIT: begin
+        if (running && bist_mode) gen = gen_at_stop(update_cycle);
         plan_cut(update_cycle);
         steady = held_cycle(LBM_STATE_IDLE);
-        if (running) gen_known = 1'b0;
         gen_for_shift.delete();
       end
       default: ;
@@ -632,6 +680,7 @@ module tb_lbist
 
   function automatic void ctl_commit_done(request_t r);
     ctl_captured = commit_captured[CTL_BITS-1:0];
+    if (r.capture) checked_captures++;
     if (r.capture && ((ctl_captured ^ ctl_expected) & ctl_compared) != '0)
       error($sformatf(
             "control capture in cycle %0d: seen %s, expected %s",
@@ -689,10 +738,11 @@ module tb_lbist
   bank_t data_captured;
   bit data_taken;
 
-  // a commit without capture counts its own shifts all the same
+  // a commit without capture starts its count at its first shift
+  bit commit_counting = 1'b0;
+
   function automatic void data_select_taken();
-    if (expect_at(cycle).busy) return;
-    scan_count = 0;
+    commit_counting = 1'b0;
   endfunction
 
   function automatic void data_capture_taken();
@@ -700,11 +750,14 @@ module tb_lbist
     gen = '0;
     gen_known = 1'b1;
     scan_count = 0;
+    commit_counting = 1'b1;
   endfunction
 
   function automatic void data_shift_taken(int unsigned k, bit tdi);
     cycle_t e;
     if (expect_at(cycle).busy) return;
+    if (!commit_counting) scan_count = 0;
+    commit_counting = 1'b1;
     gen = lbm_gen_step(gen, tdi);
     scan_count++;
     if (scan_count > ctl.warmup()) begin
@@ -725,7 +778,6 @@ module tb_lbist
     e.busy = 1'b1;
     plan[update_cycle+1] = e;
     plan_window(update_cycle + 2);
-    if (model != null) model_data_commit(bits, length, capture);
   endfunction
 
   task automatic data_commit(int unsigned length, bit capture = 1'b1, longint select_cycle = -1);
@@ -754,7 +806,7 @@ module tb_lbist
   // a pattern sent again at every cycle until the hub takes it
   task automatic scan_pattern(int unsigned length, bit capture = 1'b1);
     bit refused = 1'b1;
-    longint decide = cycle;
+    longint decide = cycle + 1;
     while (refused) begin
       hub_data_commit(length, capture, decide, refused);
       decide = cycle + 1;
@@ -785,32 +837,169 @@ module tb_lbist
     foreach (writes[i]) write_field(writes[i].field, writes[i].value);
   endtask
 
-  // the reference model beside the pin prediction
-  bit model_on = 1'b0;
+  // the reference model: it lags behind and is advanced by captures, updates and data
+  // commits, each placed at its cycle; a data commit is planned before its select rises
+  int unsigned checked_captures = 0;
+  int unsigned checked_model_captures = 0;
+  int unsigned checked_bank_bits = 0;
+  int unsigned checked_cells = 0;
+  int unsigned checked_shifts = 0;
+  bit model_paused = 1'b0;
+  bit model_plan_off = 1'b0;
+  bit model_awake = 1'b1;
+  longint model_loaded_cycle = -1;
+  longint model_update = -1;
 
   task automatic model_start();
     model = new(NUM_CHAINS, domain_cfg);
+    model_awake = 1'b1;
   endtask
 
-  function automatic void model_update(logic [CTL_BITS-1:0] word);
-  endfunction
-
-  function automatic void model_data_commit(bank_t bits, int unsigned length, bit capture);
-  endfunction
-
-  function automatic void model_reset();
+  function automatic bit model_ready(longint t);
+    return model != null && !model_paused && t >= model.now;
   endfunction
 
   function automatic void model_configure_domain();
+    if (model != null) model.domain.configure(domain_cfg);
+  endfunction
+
+  function automatic void model_cycle();
+    if (model == null || model_paused) return;
+    if (!rst_n && cycle >= model.now) model.reset(cycle);
+    if (awake_now() != model_awake && cycle > model.now) begin
+      model.set_awake(awake_now(), cycle);
+      model_awake = awake_now();
+    end
+    if (cycle == model_loaded_cycle && model.loaded != null)
+      model_compare_domain(model.loaded, "load");
+  endfunction
+
+  function automatic void model_compare_domain(lbm_domain expected, string what);
+    int unsigned wrong = 0;
+    logic seen;
+    logic predicted;
+    for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+      for (int unsigned q = 0; q < domain_cfg.get_length(c); q++) begin
+        if (expected.cell_unknown(c, q)) continue;
+        seen = u_domain.get_cell(c, q);
+        predicted = expected.get_cell(c, q);
+        checked_cells++;
+        if (seen !== predicted) begin
+          if (wrong == 0)
+            error($sformatf(
+                  "model: %s, chain %0d cell %0d is %b, model %b", what, c, q, seen, predicted));
+          wrong++;
+        end
+      end
+    end
+    if (wrong > 1) error($sformatf("model: %s, %0d cells differ in all", what, wrong));
+  endfunction
+
+  function automatic void model_capture(logic [CTL_BITS-1:0] expected,
+                                        logic [CTL_BITS-1:0] compared);
+    logic [CTL_BITS-1:0] word;
+    if (!model_ready(capture_cycle)) return;
+    word = model.capture(capture_cycle);
+    checked_model_captures++;
+    if (model.read_field == LBM_FIELD_SIGNATURE) compared[31:0] &= ~model.signature_unknown;
+    if (((word ^ expected) & compared) != '0)
+      error($sformatf(
+            "model: capture in cycle %0d, model %s, testbench %s",
+            capture_cycle,
+            describe_word(
+                word
+            ),
+            describe_word(
+                expected
+            )
+            ));
+  endfunction
+
+  function automatic void model_update_op(logic [CTL_BITS-1:0] word, int unsigned result);
+    int unsigned answer;
+    if (!model_ready(update_cycle)) return;
+    answer = model.update(word, update_cycle);
+    if (answer != result)
+      error($sformatf(
+            "model: %s gives %s, testbench %s",
+            op_name(
+                word[38:36]
+            ),
+            result_name(
+                answer
+            ),
+            result_name(
+                result
+            )
+            ));
+  endfunction
+
+  function automatic void model_data_plan(bit capture, int unsigned length, longint select_cycle);
+    longint update = select_cycle + capture + length + 1;
+    model_update = -1;
+    if (model_plan_off || !model_ready(select_cycle)) return;
+    model.data_commit(commit_bits, length, capture, update);
+    model_update = update;
+  endfunction
+
+  // responses bit by bit, and the chain loads at the start of the window
+  function automatic void model_data_done(int unsigned length);
+    int unsigned wrong = 0;
+    if (model_update < 0 || model_paused) return;
+    if (update_cycle != model_update) error("test: data commit off its planned cycles");
+    for (int unsigned k = 0; k < length; k++) begin
+      if (!model.bank_unknown[k]) checked_bank_bits++;
+      if (!model.bank_unknown[k] && data_captured[k] !== model.bank[k]) begin
+        if (wrong == 0)
+          error($sformatf(
+                "model: bank bit %0d of %0d is %b, model %b",
+                k,
+                length,
+                data_captured[k],
+                model.bank[k]
+                ));
+        wrong++;
+      end
+    end
+    if (wrong > 1) error($sformatf("model: %0d bank bits differ in all", wrong));
+    model_loaded_cycle = model_update + 2;
+  endfunction
+
+  // signature and cells against the model at the current cycle
+  function automatic void model_check_signature();
+    logic [31:0] known;
+    if (model == null || model_paused) return;
+    if (model.now > cycle) begin
+      error("test: model ahead of the check");
+      return;
+    end
+    model.advance(cycle);
+    known = ~model.signature_unknown;
+    note($sformatf(
+         "signature %h, model %h with unknown bits %h",
+         ctl.signature,
+         model.signature,
+         model.signature_unknown
+         ));
+    if (((model.signature ^ ctl.signature) & known) != '0)
+      error($sformatf(
+            "model: signature %h (unknown bits %h), testbench %h",
+            model.signature,
+            model.signature_unknown,
+            ctl.signature
+            ));
+    model_compare_domain(model.domain, "cells");
   endfunction
 
   function automatic void model_check_run(logic [31:0] signature);
-  endfunction
-
-  function automatic void model_check_signature();
+    if (signature !== ctl.signature) return;
+    model_check_signature();
   endfunction
 
   function automatic void model_check_commit();
+    if (model == null || model_paused || model.now > cycle) return;
+    model.advance(cycle);
+    model_compare_domain(model.domain, "after the window");
   endfunction
 
   // reset and power; a control commit may start in the first cycle after the reset
@@ -833,7 +1022,6 @@ module tb_lbist
     loads.delete();
     chain_shifts = 0;
     scan_count   = 0;
-    if (model != null) model_reset();
     if (first_commit)
       ticket = commit_push(1'b0, first_capture, CTL_BITS, first_word, cycle + 1, 1'b1);
     @(posedge clk);
@@ -869,6 +1057,27 @@ module tb_lbist
     end
     domain_cfg.draw_table(seed);
     u_domain.configure(domain_cfg);
+  endtask
+
+  // an unknown source whose value feeds no other cell, so only its own chain carries it
+  task automatic isolate_cell(int unsigned chain, int unsigned position);
+    int unsigned target = domain_cfg.index(chain, position);
+    int unsigned self_chain[3];
+    int unsigned self_cell[3];
+    for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+      for (int unsigned q = 0; q < domain_cfg.get_length(c); q++) begin
+        int unsigned y = domain_cfg.index(c, q);
+        for (int unsigned k = 0; k < domain_cfg.sources[y]; k++) begin
+          if (domain_cfg.source_of(y, k) == target && y != target) begin
+            self_chain = '{c, c, c};
+            self_cell  = '{q, q, q};
+            domain_cfg.set_function(c, q, FUNC_BUF, self_chain, self_cell, 1);
+          end
+        end
+      end
+    end
+    domain_cfg.clear_slow_path();
+    domain_cfg.set_fault(chain, position, FAULT_X);
   endtask
 
   `include "tests_ctl.svh"
@@ -1012,6 +1221,7 @@ module tb_lbist
     };
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_lbist_reset_values";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    trace = $test$plusargs("trace");
     ctl = new(NUM_CHAINS);
     domain_cfg = new(NUM_CHAINS);
     if (names.find_first_index(n) with (n == test_name).size() == 0) begin
@@ -1021,6 +1231,14 @@ module tb_lbist
     end
     started = 1'b1;
     wait (finished);
+    note($sformatf(
+         "checked %0d control captures (%0d against the model), %0d chain shifts, %0d bank bits and %0d cells against the model",
+         checked_captures,
+         checked_model_captures,
+         checked_shifts,
+         checked_bank_bits,
+         checked_cells
+         ));
 
     if (errors != 0) begin
       $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);

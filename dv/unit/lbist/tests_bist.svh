@@ -61,8 +61,10 @@ task automatic test_bist_signature();
          configs[i].settle,
          configs[i].rate
          ));
+    setup_domain(configs[i].length, 5 + i);
+    model_configure_domain();
     bist_run(configs[i], i % 2 == 1, signature);
-    ctl_op(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0);
+    exit_and_wake();
   end
 endtask
 
@@ -73,7 +75,7 @@ task automatic test_bist_rates();
   start_up(30, 7);
   foreach (rates[i]) begin
     bist_run(bist_config_t'{32'h2468_ace1, 3, 30, 2, 2, 2, rates[i]}, i % 2 == 0, signatures[i]);
-    ctl_op(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0);
+    exit_and_wake();
     if (signatures[i] !== signatures[0])
       error($sformatf(
             "signature %h at rate %0d, %h at rate 1", signatures[i], rates[i], signatures[0]));
@@ -110,7 +112,7 @@ task automatic test_window();
     model_check_run(ctl_captured[31:0]);
     if (u_domain.scan_en_changes_clocked != 0)
       error("domain saw the scan enable change with the clock on");
-    ctl_op(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0);
+    exit_and_wake();
   end
 endtask
 
@@ -121,22 +123,22 @@ task automatic test_mask();
   int unsigned chain = (NUM_CHAINS > 35) ? 35 : NUM_CHAINS - 1;
   int unsigned partner = chain % 32;
   start_up(20, 11);
-  domain_cfg.set_fault(chain, 0, FAULT_X);
+  isolate_cell(chain, 0);
   u_domain.configure(domain_cfg);
   model_configure_domain();
 
   if (chain >= 32) write_field(LBM_FIELD_MASK_HI, 32'd1 << (chain - 32));
   else write_field(LBM_FIELD_MASK_LO, 32'd1 << chain);
   bist_run(bist_config_t'{32'h7777_0001, 3, 20, 2, 1, 1, 1}, 1'b1, signature);
-  ctl_op(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0);
+  exit_and_wake();
 
   // the partner chain of the same misr bit masked as well, then alone
   write_field(LBM_FIELD_MASK_LO, 32'd1 << partner);
   bist_run(bist_config_t'{32'h7777_0002, 2, 20, 2, 1, 1, 2}, 1'b0, signature);
-  ctl_op(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0);
+  exit_and_wake();
 
   // compressed scan with the masked chain: the data segment's bit never carries it
-  write_field(LBM_FIELD_MASK_LO, '0);
+  write_field(LBM_FIELD_MASK_LO, (chain < 32) ? 32'd1 << chain : 32'd0);
   configure(32'h1, 1, 20, 2, 1, 1, 1, 5);
   ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
   for (int unsigned p = 0; p < 4; p++) begin
@@ -151,5 +153,5 @@ task automatic test_mask();
   model_configure_domain();
   write_field(LBM_FIELD_MASK_HI, '0, (NUM_CHAINS > 32) ? LBM_RESULT_OK : LBM_RESULT_RANGE);
   bist_run(bist_config_t'{32'h7777_0003, 3, 20, 3, 2, 0, 1}, 1'b1, signature);
-  ctl_op(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0);
+  exit_and_wake();
 endtask

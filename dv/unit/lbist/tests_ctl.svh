@@ -1,3 +1,13 @@
+// a fall of test mode holds the domain in reset until its next wake
+task automatic exit_and_wake();
+  ctl_op(LBM_OP_EXIT, ctl.read_field, '0);
+  wait_cycles(4);
+  if (u_domain.held_reset) begin
+    set_power(1'b1, 1'b0);
+    set_power(1'b1, 1'b1);
+  end
+endtask
+
 // bring-up shared by every test
 task automatic start_up(int unsigned length = 32, int unsigned seed = 1);
   setup_domain(length, seed);
@@ -108,7 +118,7 @@ endtask
 
 task automatic enter_state(int unsigned state, output longint target);
   target = -1;
-  ctl_op(LBM_OP_EXIT, LBM_FIELD_PATTERNS, '0);
+  exit_and_wake();
   case (state)
     LBM_STATE_BIST: begin
       ctl_op(LBM_OP_START_BIST, LBM_FIELD_PATTERNS, '0);

@@ -47,6 +47,8 @@ task automatic test_scan();
          configs[i].interval,
          configs[i].settle
          ));
+    setup_domain(configs[i].length, 13 + i);
+    model_configure_domain();
     scan_enter(configs[i]);
     scan_patterns(4);
     ctl_op(LBM_OP_EXIT, LBM_FIELD_STATUS, '0);

@@ -11,6 +11,7 @@ endtask
 
 // a fall of test mode holds the domain in reset until its next wake
 task automatic wake_domain();
+  wait_cycles(4);
   if (!u_domain.held_reset) error("domain not held in reset after test mode fell");
   set_power(1'b1, 1'b0);
   set_power(1'b1, 1'b1);
@@ -18,24 +19,25 @@ task automatic wake_domain();
 endtask
 
 task automatic test_stop();
-  longint targets[$];
+  longint offsets[$];
   start_up(24, 21);
   stop_config();
 
   // mid-shift of the first unloading group, on a shift and between shifts
   ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
-  targets = '{
-      run_shifts[34],
-      run_shifts[34] + 2,
-      run_windows[1],
-      run_windows[1] + 1,
-      run_windows[1] + 3,
-      run_windows[1] + 4,
-      window_end(run_windows[1])
+  offsets = '{
+      run_shifts[34] - run_start,
+      run_shifts[34] + 2 - run_start,
+      run_windows[1] - run_start,
+      run_windows[1] + 1 - run_start,
+      run_windows[1] + 3 - run_start,
+      run_windows[1] + 4 - run_start,
+      window_end(run_windows[1]) - run_start
   };
   ctl_op(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0);
-  foreach (targets[i]) begin
-    longint offset = targets[i] - run_start;
+  wake_domain();
+  foreach (offsets[i]) begin
+    longint offset = offsets[i];
     ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
     note($sformatf(
          "STOP %0d cycles after the start, in %s",
@@ -161,9 +163,11 @@ task automatic test_reset_run();
   ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
   scan_pattern(8 + 24 + DEPTH);
   cut_before = commits_cut;
+  model_plan_off = 1'b1;
   ticket = commit_push(1'b1, 1'b1, 8 + 24 + DEPTH, '0, cycle + 4);
   reset_at(cycle + 20, 1'b1, 32'd11);
   commit_wait(ticket);
+  model_plan_off = 1'b0;
   if (commits_cut != cut_before + 1) error("test: data commit not cut by the reset");
   wake_domain();
 
