@@ -214,6 +214,17 @@ module tb_lbist
       end
     end
     e = c + (length - 1) * rate;
+    begin
+      logic [31:0] g = ctl.field_value[LBM_FIELD_SEED];
+      gen_next.delete();
+      gen_schedule(v + 1, g);
+      foreach (run_shifts[m]) begin
+        g = lbm_gen_step(g, 1'b0);
+        gen_schedule(run_shifts[m] - 1, g);
+      end
+      gen_reg_known = 1'b1;
+      gen_alternative_valid = 1'b0;
+    end
     run.scan_en = 1'b0;
     plan[e+1] = run;
     steady = held_cycle(LBM_STATE_DONE);
@@ -234,6 +245,28 @@ module tb_lbist
   // scoreboard of the generator, the chain inputs and the compaction, fed by the domain's pins
   logic [31:0] gen = '0;
   bit gen_known = 1'b1;
+
+  // the generator register cycle by cycle: a change made at edge t stands from cycle t + 1
+  logic [31:0] gen_next[longint];
+  logic [31:0] gen_reg = '0;
+  logic [31:0] gen_before = '0;
+  bit gen_reg_known = 1'b1;
+  bit gen_before_known = 1'b1;
+
+  function automatic void gen_schedule(longint t, logic [31:0] value);
+    gen_next[t] = value;
+  endfunction
+
+  // the specification leaves open whether a step requested in the cycle of a STOP is taken,
+  // so both values are allowed until the chain inputs show one of them
+  logic [31:0] gen_alternative;
+  bit gen_alternative_valid = 1'b0;
+  longint gen_alternative_from;
+
+  function automatic void gen_freeze(longint v);
+    longint t;
+    while (gen_next.last(t) && t > v + 1) gen_next.delete(t);
+  endfunction
   bit bist_mode = 1'b0;
   longint chain_shifts = 0;
   logic [31:0] gen_for_shift[longint];
@@ -370,7 +403,8 @@ module tb_lbist
       // a fall of the synchronized wake in test mode starts the abort
       e = expect_at(cycle);
       if (!awake_now() && e.test_mode && loose_until < cycle) begin
-        longint deadline = power_fell + ABORT_CYCLES;
+        longint deadline;
+        deadline = power_fell + ABORT_CYCLES - 1;
         for (longint t = cycle; t <= deadline; t++)
         if (expect_at(t).window_end) ctl.pattern_count_loose = 1'b1;
         plan[cycle] = e;
@@ -378,7 +412,9 @@ module tb_lbist
         steady = held_cycle(LBM_STATE_ABORTED);
         loose_until = deadline;
         gen_known = 1'b0;
-        if (model != null) model.set_awake(1'b0, cycle);
+        gen_next.delete();
+        gen_reg_known = 1'b0;
+        gen_alternative_valid = 1'b0;
       end
 
       // a window counts from the cycle after its last one
@@ -404,9 +440,44 @@ module tb_lbist
       end
       if (test_mode !== 1'b1 && (scan_en !== 1'b0 || clk_en !== 1'b0 || chain_si !== '0))
         pin_error($sformatf("outside test mode: scan %b clk %b si %h", scan_en, clk_en, chain_si));
+      if (gen_next.exists(cycle)) begin
+        gen_reg = gen_next[cycle];
+        gen_next.delete(cycle);
+      end
+      // a stop leaves two candidates until the chain inputs tell them apart
+      if (gen_alternative_valid && cycle - 1 >= gen_alternative_from) begin
+        if (e.test_mode && chain_si !== phase_shift(
+                gen_before
+            ) && chain_si === phase_shift(
+                gen_alternative
+            )) begin
+          note(
+              "the generator took no step in the cycle of the stop, so the model's generator differs");
+          model_differs = 1'b1;
+          gen_before = gen_alternative;
+          gen_reg = gen_alternative;
+          gen = gen_alternative;
+          gen_alternative_valid = 1'b0;
+        end else if (phase_shift(gen_before) != phase_shift(gen_alternative)) begin
+          gen_alternative_valid = 1'b0;
+        end
+      end
+      if (e.test_mode && cycle > loose_until && gen_before_known) begin
+        logic [NUM_CHAINS-1:0] expected_si;
+        expected_si = phase_shift(gen_before);
+        if (chain_si !== expected_si)
+          pin_error($sformatf(
+                    "chain inputs %h, phase shifter of the generator of the cycle before %h",
+                    chain_si,
+                    expected_si
+                    ));
+      end
+      gen_before = gen_reg;
+      gen_before_known = gen_reg_known;
       scoreboard(e);
     end
     model_cycle();
+    if (trace) note($sformatf("si %h generator %h known %b", chain_si, gen_reg, gen_reg_known));
     if (trace)
       note($sformatf(
            "rst %b test %b scan %b clk %b busy %b tdo %b, expected %s %b %b %b %b",
@@ -641,6 +712,7 @@ module tb_lbist
     if (ctl_last_result != LBM_RESULT_OK) return;
     case (op)
       LBM_OP_START_BIST: begin
+        model_differs = 1'b0;
         plan_bist(update_cycle);
         bist_mode = 1'b1;
         gen = ctl.field_value[LBM_FIELD_SEED];
@@ -659,6 +731,12 @@ module tb_lbist
       LBM_OP_STOP: begin
         if (running) begin
           if (bist_mode) gen = gen_at_stop(update_cycle);
+          if (bist_mode && gen_next.exists(update_cycle + 1)) begin
+            gen_alternative = gen_reg;
+            gen_alternative_valid = 1'b1;
+            gen_alternative_from = update_cycle + 1;
+          end
+          gen_freeze(update_cycle);
           plan_cut(update_cycle);
           steady = held_cycle(LBM_STATE_STOPPED);
           gen_for_shift.delete();
@@ -666,6 +744,8 @@ module tb_lbist
       end
       LBM_OP_EXIT: begin
         if (running && bist_mode) gen = gen_at_stop(update_cycle);
+        if (running && bist_mode && gen_next.exists(update_cycle + 1)) gen_known = 1'b0;
+        gen_freeze(update_cycle);
         plan_cut(update_cycle);
         steady = held_cycle(LBM_STATE_IDLE);
         gen_for_shift.delete();
@@ -749,6 +829,9 @@ module tb_lbist
     if (expect_at(capture_cycle).busy) return;
     gen = '0;
     gen_known = 1'b1;
+    gen_schedule(capture_cycle + 1, '0);
+    gen_reg_known = 1'b1;
+    gen_alternative_valid = 1'b0;
     scan_count = 0;
     commit_counting = 1'b1;
   endfunction
@@ -759,6 +842,7 @@ module tb_lbist
     if (!commit_counting) scan_count = 0;
     commit_counting = 1'b1;
     gen = lbm_gen_step(gen, tdi);
+    gen_schedule(cycle + 1, gen);
     scan_count++;
     if (scan_count > ctl.warmup()) begin
       if (gen_known) gen_for_shift[cycle+2] = gen;
@@ -845,6 +929,9 @@ module tb_lbist
   int unsigned checked_cells = 0;
   int unsigned checked_shifts = 0;
   bit model_paused = 1'b0;
+  // set once the design has taken the other reading of a point the specification leaves open;
+  // the model's data predictions are left unchecked until the next start of a run or reset
+  bit model_differs = 1'b0;
   bit model_plan_off = 1'b0;
   bit model_awake = 1'b1;
   longint model_loaded_cycle = -1;
@@ -945,7 +1032,7 @@ module tb_lbist
   // responses bit by bit, and the chain loads at the start of the window
   function automatic void model_data_done(int unsigned length);
     int unsigned wrong = 0;
-    if (model_update < 0 || model_paused) return;
+    if (model_update < 0 || model_paused || model_differs) return;
     if (update_cycle != model_update) error("test: data commit off its planned cycles");
     for (int unsigned k = 0; k < length; k++) begin
       if (!model.bank_unknown[k]) checked_bank_bits++;
@@ -997,7 +1084,7 @@ module tb_lbist
   endfunction
 
   function automatic void model_check_commit();
-    if (model == null || model_paused || model.now > cycle) return;
+    if (model == null || model_paused || model_differs || model.now > cycle) return;
     model.advance(cycle);
     model_compare_domain(model.domain, "after the window");
   endfunction
@@ -1017,6 +1104,13 @@ module tb_lbist
     loose_until = -1;
     gen = '0;
     gen_known = 1'b1;
+    gen_next.delete();
+    gen_reg = '0;
+    gen_before = '0;
+    gen_reg_known = 1'b1;
+    gen_before_known = 1'b1;
+    gen_alternative_valid = 1'b0;
+    model_differs = 1'b0;
     bist_mode = 1'b0;
     gen_for_shift.delete();
     loads.delete();

@@ -83,6 +83,21 @@ task automatic test_stop();
   wait_until(run_done + 2);
   read_results();
   model_check_signature();
+
+  // compressed mode keeps the generator: a commit without capture after DONE and after a
+  // STOP between shifts continues from it
+  ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+  scan_pattern(8 + 24 + DEPTH, 1'b0);
+  status();
+  exit_and_wake();
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  op_at(LBM_OP_STOP, LBM_FIELD_SIGNATURE, '0, run_shifts[40] + 2);
+  wait_cycles(4);
+  ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+  scan_pattern(8 + 24 + DEPTH, 1'b0);
+  scan_pattern(8 + 24 + DEPTH, 1'b0);
+  status();
+  exit_and_wake();
 endtask
 
 // each power input alone falls in each state
@@ -155,6 +170,7 @@ task automatic test_reset_run();
     note($sformatf("reset in %s", state_name(expect_at(target).state)));
     reset_at(target, s % 2 == 0, 32'd7 + s);
     if (!u_domain.held_reset) error("domain not held in reset after the reset");
+    for (int unsigned field = 0; field < NUM_FIELDS; field++) ctl_commit(LBM_OP_NOP, field, '0);
     wake_domain();
   end
 
