@@ -266,6 +266,18 @@ Testbenches
        bank bits are recomputed from the domain's own chain outputs. The
        control register is checked against values worked out from the
        specification.
+   * - ``tb_lbist``
+     - ``sbr_lbist`` at 1, 32, 40 and 64 chains, with ``sbr_domain`` on its
+       chains
+     - A driver steps both segments as the hub's commit engine does, one
+       step per cycle, and starts a data commit only when the busy bit it
+       samples in the decision cycle is low. The pins are predicted in every
+       cycle from the specification's formulas, and a scoreboard recomputes
+       the chain inputs, the data segment's bit and the MISR from the
+       domain's own chain outputs. The control register is predicted from
+       the specification, and captures, results, signatures, bank bits and
+       loaded cells are also checked against ``sbr_lbist_model_pkg``. The
+       tests are listed below.
    * - ``tb_chain``
      - three ``sbr_top`` hubs (HUB_ID 1, 2, 3)
      - Tester model, wire models, APB master per hub, segment models, SRAM
@@ -379,6 +391,94 @@ Where the specification leaves a choice, the model makes these:
 - The MISR step of a chain shift in cycle c is seen from cycle c + 2.
 - A fall of the domain's power in test mode drops test mode in the cycle the
   model is told of it, although the companion may take up to 64 cycles.
+
+Logic BIST companion tests
+--------------------------
+
+The companion testbench ``dv/unit/lbist/tb_lbist.sv`` is built once per size,
+with the tops ``tb_lbist_1``, ``tb_lbist_32``, ``tb_lbist_40`` and
+``tb_lbist_64``. Its entries start the companion from random values
+(``start=random module=sbr_lbist``). Every cycle is checked against the
+prediction: ``o_test_mode``, ``o_scan_en``, ``o_clk_en`` and ``o_dat_busy``,
+every output low from the first reset edge, ``o_chain_si`` equal to the
+phase shifter of the generator of the cycle before in test mode and low
+outside it, ``o_dat_tdo`` equal to the compacted chain outputs of two cycles
+before, and ``o_scan_en`` steady in every cycle with ``o_clk_en`` high. At the
+first pulse of every window the domain's cells are compared with the chain
+inputs of the load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - checks
+   * - ``unit_lbist_reset_values``
+     - every field after reset, before and after the domain wakes, with
+       MASK_HI absent at 32 chains and below
+   * - ``unit_lbist_fields``
+     - every field at its limits and one past, mask bits of missing chains,
+       and writes to read-only and absent fields, each read back with its
+       result
+   * - ``unit_lbist_ops``
+     - every op in every state, with the op's update placed in a shift group
+       or a window where the state needs it. BUSY ahead of RANGE and LENGTH,
+       NO_POWER ahead of both, no LENGTH check for START_BIST, BAD_OP, and a
+       refused op leaving the running signature alone
+   * - ``unit_lbist_bist_signature``
+     - eight runs covering N 1 to 4, I and R 1, 2, 4 and 8 and S 0 to 7, with
+       every shift, pulse and edge of ``o_scan_en`` at the cycles of the
+       formulas, the status captured in the cycle before DONE or in the first
+       DONE cycle, and the signature and cells against the model
+   * - ``unit_lbist_bist_rates``
+     - one run at each shift rate, all with the same signature
+   * - ``unit_lbist_window``
+     - eight window shapes cycle by cycle, with the state and PATTERN_COUNT
+       captured in cycles a - 1, a, r and r + 1
+   * - ``unit_lbist_mask``
+     - an unknown source that feeds no other cell, in chain 35 (the last
+       chain at 32 chains and below), masked in a run and in compressed scan,
+       its MISR partner masked as well, and a run without masks that folds
+       chains 32 and up
+   * - ``unit_lbist_scan``
+     - warm-up 0, 1, 17, 32, 128, 254 and 255 with chain lengths 1 to 100,
+       four patterns and an unload each, one pattern without capture, a
+       status capture inside every window, and the bank bits and loads
+       against the model
+   * - ``unit_lbist_scan_length``
+     - LENGTH at W + L + D = 4,097 and START_SCAN taken at 4,096, with W 255
+       and 0 and full-length patterns (one chain of 4,092 cells at one chain),
+       then commits one bit short and one bit long with the flag and the
+       STATUS count
+   * - ``unit_lbist_scan_busy``
+     - data commits driven against a high busy bit in IDLE, BIST, DONE and
+       STOPPED and inside a window, each without effect
+   * - ``unit_lbist_scan_lb3``
+     - the next commit decided at each offset 1 to 10 after an update, in
+       three window shapes, refused or run whole
+   * - ``unit_lbist_stop``
+     - STOP on a shift, between shifts and in each part of a window, EXIT in
+       a shift group and a window, and a commit without capture continuing
+       the generator after DONE and after a STOP
+   * - ``unit_lbist_power``
+     - each power input alone falling in every state, the other one in
+       ABORTED, and starts and writes refused while the domain is not awake
+   * - ``unit_lbist_reset_run``
+     - a reset in BIST, WINDOW, DONE, STOPPED and inside a data commit, a
+       control commit whose capture or first shift is in the first cycle
+       after reset, the fields afterwards, the domain held in reset, and a
+       whole run after it
+   * - ``unit_lbist_c1_*``, ``unit_lbist_c32_mask``, ``unit_lbist_c40_*``,
+       ``unit_lbist_c64_*``
+     - the tests of their names at the other sizes
+
+The specification does not say whether a generator step requested in the
+update cycle of a STOP is taken. The testbench allows both values of the
+generator until the chain inputs show one, prints which, and leaves the
+model's data predictions unchecked until the next start of a run, because
+the model takes the step. An update in the first cycle after reset is not
+tested, because the contents of the control shift register after reset are
+not specified.
 
 Link port tests
 ---------------
