@@ -525,6 +525,7 @@ package sbr_lbist_model_pkg;
     logic [31:0] signature;
     logic [31:0] signature_unknown;
     int unsigned pattern_count;
+    bit window_counted;
     int unsigned shift_count;
     bit commit_open;
 
@@ -599,6 +600,7 @@ package sbr_lbist_model_pkg;
       signature = '0;
       signature_unknown = '0;
       pattern_count = 0;
+      window_counted = 0;
       shift_count = 0;
       commit_open = 0;
       test_mode = 0;
@@ -965,6 +967,10 @@ package sbr_lbist_model_pkg;
       bit done = 0;
 
       misr_shift = 0;
+      if (window_counted) begin
+        pattern_count++;
+        window_counted = 0;
+      end
       case (mode)
         MODE_BIST: begin
           bist_cycle(t, shift, pulse, low, in_window, window_first, window_last, misr_on, done);
@@ -974,7 +980,7 @@ package sbr_lbist_model_pkg;
           misr_shift = misr_on;
           state = done ? LBM_STATE_DONE : in_window ? LBM_STATE_WINDOW : LBM_STATE_BIST;
           if (done) mode = MODE_HOLD;
-          if (window_last) pattern_count++;
+          if (window_last) window_counted = 1;
           if (window_first) window_cycles.push_back(t - start_cycle);
         end
         MODE_SCAN: begin
@@ -990,7 +996,7 @@ package sbr_lbist_model_pkg;
           end
           clk_en = shift || pulse;
           state  = in_window ? LBM_STATE_WINDOW : LBM_STATE_SCAN;
-          if (in_window && t == window_end) pattern_count++;
+          if (in_window && t == window_end) window_counted = 1;
         end
         MODE_HOLD: begin
           test_mode = 1;

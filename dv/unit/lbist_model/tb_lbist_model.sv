@@ -690,7 +690,7 @@ module tb_lbist_model;
     expect_capture(v + 6, LBM_STATE_BIST, LBM_RESULT_OK, 0, 0, "last shift of group 0");
     expect_capture(v + 7, LBM_STATE_WINDOW, LBM_RESULT_OK, 0, 0, "first cycle of window 0");
     expect_capture(v + 11, LBM_STATE_WINDOW, LBM_RESULT_OK, 0, 0, "window 0 before r");
-    expect_capture(v + 12, LBM_STATE_WINDOW, LBM_RESULT_OK, 0, 1, "cycle r of window 0");
+    expect_capture(v + 12, LBM_STATE_WINDOW, LBM_RESULT_OK, 0, 0, "cycle r of window 0");
     expect_capture(v + 13, LBM_STATE_BIST, LBM_RESULT_OK, 0, 1, "after window 0");
     expect_capture(v + 29, LBM_STATE_BIST, LBM_RESULT_OK, 0, 2, "last cycle of the run");
     expect_capture(v + 30, LBM_STATE_DONE, LBM_RESULT_OK, 0, 2, "first cycle of DONE");
