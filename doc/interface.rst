@@ -1567,7 +1567,7 @@ cycle v + 1, takes no further chain shift and enters STOPPED with
 and enters IDLE. ``o_chain_si`` is low from the same cycle. After a STOP, an
 EXIT or a power abort the signature holds the steps of every chain shift that
 reached the domain up to the cycle of the op or abort, and G takes no further
-step.
+step. A data shift in the cycle in which the op or abort acts is not taken.
 
 When the domain is not awake while ``o_test_mode`` is high, whatever the state,
 the companion takes the same stop as EXIT and enters ABORTED. An EXIT in the

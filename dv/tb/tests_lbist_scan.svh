@@ -43,6 +43,7 @@ logic scan_decision_busy[NUM_HUBS][$];
 int scan_select_lag[NUM_HUBS] = '{default: -1};
 longint scan_power_fall[NUM_HUBS] = '{default: -1};
 longint scan_quiet_after[NUM_HUBS] = '{default: -1};
+longint scan_test_fall[NUM_HUBS] = '{default: -1};
 logic scan_last_wake[NUM_HUBS] = '{default: 1'b0};
 
 // shifts of the open data commit, for one that a power abort ends without an update pulse
@@ -161,8 +162,9 @@ function automatic void scan_window_pins(int unsigned h, longint t);
 endfunction
 
 // The chain testbench gives the model a data commit whole at its update pulse. One that a
-// power abort ends has none. The companion takes the data controls in every cycle in which its
-// busy pin is low, so the model's G and shift count are set here from those shifts.
+// power abort ends has none. The companion takes a data shift in a cycle in which its busy pin
+// is low, except in the cycle in which the abort acts (the last one before test mode falls), so
+// the model's G and shift count are set here from those shifts.
 function automatic void scan_commit_aborted(int unsigned h);
   logic [31:0] g = lbist_ref[h].generator;
   int unsigned count = 0;
@@ -175,6 +177,7 @@ function automatic void scan_commit_aborted(int unsigned h);
   if (scan_open_capture[h] >= 0) g = '0;
   foreach (scan_open_shift_cycles[h][k]) begin
     if (scan_open_shift_busy[h][k]) break;
+    if (scan_test_fall[h] >= 0 && scan_open_shift_cycles[h][k] >= scan_test_fall[h] - 1) break;
     g = lbm_gen_step(g, scan_open_shift_bits[h][k]);
     count++;
   end
@@ -220,8 +223,11 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
   if (scan_last_wake[h] === 1'b1 && wake !== 1'b1) begin
     scan_power_fall[h]  = t;
     scan_quiet_after[h] = -1;
+    scan_test_fall[h]   = -1;
   end
   scan_last_wake[h] = wake;
+  if (scan_power_fall[h] >= 0 && scan_test_fall[h] < 0 && lbist_test_mode[h] === 1'b0)
+    scan_test_fall[h] = t;
   if (scan_power_fall[h] >= 0 && scan_quiet_after[h] < 0 && lbist_test_mode[h] === 1'b0 &&
       lbist_scan_en[h] === 1'b0 && lbist_clk_en[h] === 1'b0 && lbist_chain_si(h) === '0)
     scan_quiet_after[h] = t - scan_power_fall[h];
