@@ -385,7 +385,8 @@ Where the specification leaves a choice, the model makes these:
 
 - A data commit without capture leaves G as it is, and its shift count
   starts again from zero.
-- PATTERN_COUNT holds the new count from cycle r of a window.
+- PATTERN_COUNT holds the new count from cycle r + 1 of a window, as the
+  specification says.
 - After STOP in cycle v, the MISR steps of chain shifts up to cycle v still
   complete, and generator steps already requested are taken.
 - The MISR step of a chain shift in cycle c is seen from cycle c + 2.
@@ -828,7 +829,7 @@ Chain tests
    * - ``scan_abort_generator``
      - the commit of ``scan_power_off`` with random tester bits. G must hold
        the steps of every shift of the stopped commit that came with the
-       busy pin low, and START_SCAN keeps it, so the chain inputs in SCAN
+       busy pin low before the cycle in which the abort acts, and START_SCAN keeps it, so the chain inputs in SCAN
        show it until the next capture pulse. In ``scan_power_off`` the
        stopped commit carries zero bits, which keep G at 0.
    * - ``scan_boot``
