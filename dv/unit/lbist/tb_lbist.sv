@@ -223,7 +223,6 @@ module tb_lbist
         gen_schedule(run_shifts[m] - 1, g);
       end
       gen_reg_known = 1'b1;
-      gen_alternative_valid = 1'b0;
     end
     run.scan_en = 1'b0;
     plan[e+1] = run;
@@ -257,11 +256,18 @@ module tb_lbist
     gen_next[t] = value;
   endfunction
 
-  // the specification leaves open whether a step requested in the cycle of a STOP is taken,
+  // the specification leaves open whether a step requested in the cycle of a STOP or EXIT is taken,
   // so both values are allowed until the chain inputs show one of them
   logic [31:0] gen_alternative;
+  logic [31:0] gen_primary;
   bit gen_alternative_valid = 1'b0;
-  longint gen_alternative_from;
+
+  function automatic void gen_stop(longint v);
+    if (!gen_next.exists(v + 1)) return;
+    gen_alternative = gen_reg;
+    gen_primary = gen_next[v+1];
+    gen_alternative_valid = 1'b1;
+  endfunction
 
   function automatic void gen_freeze(longint v);
     longint t;
@@ -270,6 +276,7 @@ module tb_lbist
   bit bist_mode = 1'b0;
   longint chain_shifts = 0;
   logic [31:0] gen_for_shift[longint];
+  bit chain_shift_due[longint];
   logic [63:0] loads[$];
   int unsigned scan_count = 0;
   logic [NUM_CHAINS-1:0] so_last = '0;
@@ -331,12 +338,16 @@ module tb_lbist
         gen = lbm_gen_step(gen, 1'b0);
         g = gen;
         g_known = gen_known;
-      end else if (gen_for_shift.exists(cycle)) begin
-        g = gen_for_shift[cycle];
-        gen_for_shift.delete(cycle);
-      end else begin
+      end else if (!chain_shift_due.exists(cycle)) begin
         g_known = 1'b0;
         error("chain shift with no data shift two cycles before it");
+      end else begin
+        chain_shift_due.delete(cycle);
+        g_known = gen_for_shift.exists(cycle);
+        if (g_known) begin
+          g = gen_for_shift[cycle];
+          gen_for_shift.delete(cycle);
+        end
       end
       if (g_known && chain_si !== phase_shift(g))
         error($sformatf(
@@ -415,6 +426,8 @@ module tb_lbist
         gen_next.delete();
         gen_reg_known = 1'b0;
         gen_alternative_valid = 1'b0;
+        // the model aborts at once, the design within 64 cycles, so their shifts part
+        if (e.state inside {LBM_STATE_BIST, LBM_STATE_WINDOW}) model_differs = 1'b1;
       end
 
       // a window counts from the cycle after its last one
@@ -445,22 +458,25 @@ module tb_lbist
         gen_next.delete(cycle);
       end
       // a stop leaves two candidates until the chain inputs tell them apart
-      if (gen_alternative_valid && cycle - 1 >= gen_alternative_from) begin
-        if (e.test_mode && chain_si !== phase_shift(
-                gen_before
-            ) && chain_si === phase_shift(
-                gen_alternative
-            )) begin
-          note(
-              "the generator took no step in the cycle of the stop, so the model's generator differs");
+      if (gen_alternative_valid && gen_before === gen_primary && e.test_mode &&
+          cycle > loose_until) begin
+        logic [NUM_CHAINS-1:0] primary_si;
+        logic [NUM_CHAINS-1:0] alternative_si;
+        primary_si = phase_shift(gen_primary);
+        alternative_si = phase_shift(gen_alternative);
+        if (chain_si !== primary_si && chain_si === alternative_si) begin
+          note("the generator took no step in the update cycle of the op, the model does");
           model_differs = 1'b1;
+          if (gen_reg === gen_primary) gen_reg = gen_alternative;
+          if (gen === gen_primary) gen = gen_alternative;
           gen_before = gen_alternative;
-          gen_reg = gen_alternative;
-          gen = gen_alternative;
           gen_alternative_valid = 1'b0;
-        end else if (phase_shift(gen_before) != phase_shift(gen_alternative)) begin
+        end else if (primary_si != alternative_si) begin
           gen_alternative_valid = 1'b0;
         end
+      end else if (gen_alternative_valid && gen_before !== gen_primary &&
+                   gen_reg !== gen_primary) begin
+        gen_alternative_valid = 1'b0;
       end
       if (e.test_mode && cycle > loose_until && gen_before_known) begin
         logic [NUM_CHAINS-1:0] expected_si;
@@ -725,30 +741,29 @@ module tb_lbist
         steady = held_cycle(LBM_STATE_SCAN);
         bist_mode = 1'b0;
         gen_for_shift.delete();
+        chain_shift_due.delete();
         scan_count = 0;
         loads.delete();
       end
       LBM_OP_STOP: begin
         if (running) begin
           if (bist_mode) gen = gen_at_stop(update_cycle);
-          if (bist_mode && gen_next.exists(update_cycle + 1)) begin
-            gen_alternative = gen_reg;
-            gen_alternative_valid = 1'b1;
-            gen_alternative_from = update_cycle + 1;
-          end
+          if (bist_mode) gen_stop(update_cycle);
           gen_freeze(update_cycle);
           plan_cut(update_cycle);
           steady = held_cycle(LBM_STATE_STOPPED);
           gen_for_shift.delete();
+          chain_shift_due.delete();
         end
       end
       LBM_OP_EXIT: begin
         if (running && bist_mode) gen = gen_at_stop(update_cycle);
-        if (running && bist_mode && gen_next.exists(update_cycle + 1)) gen_known = 1'b0;
+        if (running && bist_mode) gen_stop(update_cycle);
         gen_freeze(update_cycle);
         plan_cut(update_cycle);
         steady = held_cycle(LBM_STATE_IDLE);
         gen_for_shift.delete();
+        chain_shift_due.delete();
       end
       default: ;
     endcase
@@ -831,7 +846,6 @@ module tb_lbist
     gen_known = 1'b1;
     gen_schedule(capture_cycle + 1, '0);
     gen_reg_known = 1'b1;
-    gen_alternative_valid = 1'b0;
     scan_count = 0;
     commit_counting = 1'b1;
   endfunction
@@ -846,6 +860,7 @@ module tb_lbist
     scan_count++;
     if (scan_count > ctl.warmup()) begin
       if (gen_known) gen_for_shift[cycle+2] = gen;
+      chain_shift_due[cycle+2] = 1'b1;
       e = expect_at(cycle + 2);
       e.clk_en = 1'b1;
       plan[cycle+2] = e;
@@ -935,6 +950,7 @@ module tb_lbist
   bit model_plan_off = 1'b0;
   bit model_awake = 1'b1;
   longint model_loaded_cycle = -1;
+  lbm_domain model_loaded;
   longint model_update = -1;
 
   task automatic model_start();
@@ -957,8 +973,8 @@ module tb_lbist
       model.set_awake(awake_now(), cycle);
       model_awake = awake_now();
     end
-    if (cycle == model_loaded_cycle && model.loaded != null)
-      model_compare_domain(model.loaded, "load");
+    if (cycle == model_loaded_cycle && model_loaded != null)
+      model_compare_domain(model_loaded, "load");
   endfunction
 
   function automatic void model_compare_domain(lbm_domain expected, string what);
@@ -989,6 +1005,7 @@ module tb_lbist
     word = model.capture(capture_cycle);
     checked_model_captures++;
     if (model.read_field == LBM_FIELD_SIGNATURE) compared[31:0] &= ~model.signature_unknown;
+    if (model.read_field == LBM_FIELD_SIGNATURE && model_differs) compared[31:0] = '0;
     if (((word ^ expected) & compared) != '0)
       error($sformatf(
             "model: capture in cycle %0d, model %s, testbench %s",
@@ -1050,6 +1067,7 @@ module tb_lbist
     end
     if (wrong > 1) error($sformatf("model: %0d bank bits differ in all", wrong));
     model_loaded_cycle = model_update + 2;
+    model_loaded = model.loaded;
   endfunction
 
   // signature and cells against the model at the current cycle
@@ -1093,6 +1111,7 @@ module tb_lbist
   task automatic reset_companion(int unsigned cycles = 3, bit first_commit = 1'b0,
                                  bit first_capture = 1'b1, logic [CTL_BITS-1:0] first_word = '0);
     int unsigned ticket;
+    if (model != null) wait_until(model.now);
     @(posedge clk);
     #0.5;
     rst_n = 1'b0;
@@ -1113,6 +1132,7 @@ module tb_lbist
     model_differs = 1'b0;
     bist_mode = 1'b0;
     gen_for_shift.delete();
+    chain_shift_due.delete();
     loads.delete();
     chain_shifts = 0;
     scan_count   = 0;
@@ -1127,6 +1147,7 @@ module tb_lbist
 
   task automatic set_power(bit good, bit wake, bit settle = 1'b1);
     bit was_awake = awake_in;
+    if (model != null) wait_until(model.now + 1);
     @(posedge clk);
     #3;
     pwr_good = good;
@@ -1296,6 +1317,14 @@ module tb_lbist
   end
 
   initial begin
+    wait (started);
+    if (test_name == "unit_lbist_random") begin
+      test_random();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
     int unsigned seed;
     string names[$] = '{
         "unit_lbist_reset_values",
@@ -1311,7 +1340,8 @@ module tb_lbist
         "unit_lbist_scan_lb3",
         "unit_lbist_stop",
         "unit_lbist_power",
-        "unit_lbist_reset_run"
+        "unit_lbist_reset_run",
+        "unit_lbist_random"
     };
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_lbist_reset_values";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));

@@ -197,3 +197,96 @@ task automatic test_reset_run();
   read_results();
   model_check_signature();
 endtask
+
+// random ops, data commits, power falls and resets at random cycles, all predicted
+task automatic random_write();
+  int unsigned field = $urandom_range(NUM_FIELDS - 1);
+  logic [31:0] value = $urandom;
+  case ($urandom_range(
+      5
+  ))
+    0: value = 0;
+    1: value = $urandom_range(8);
+    2: value = 32'd1 << $urandom_range(31);
+    3: value = (field == LBM_FIELD_LENGTH) ? 4_096 : 65_535;
+    default: ;
+  endcase
+  if (field == LBM_FIELD_LENGTH && value > 48 && value != 4_096) value = 1 + value % 48;
+  if (field == LBM_FIELD_PATTERNS && value > 6 && value != 65_535) value = 1 + value % 6;
+  ctl_op(LBM_OP_WRITE, field, value, random_result(field, value));
+endtask
+
+function automatic int unsigned random_result(int unsigned field, logic [31:0] value);
+  int unsigned state = expect_at(cycle + CTL_BITS + 3).state;
+  if (state inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN}) return LBM_RESULT_BUSY;
+  if (!awake_in) return LBM_RESULT_NO_POWER;
+  return ctl.legal(field, value) ? LBM_RESULT_OK : LBM_RESULT_RANGE;
+endfunction
+
+// a run or a compressed pattern of a few hundred cycles at most
+task automatic random_sizes();
+  if (ctl.field_value[LBM_FIELD_LENGTH] > 48) write_field(LBM_FIELD_LENGTH, 1 + $urandom_range(47));
+  if (ctl.field_value[LBM_FIELD_PATTERNS] > 6)
+    write_field(LBM_FIELD_PATTERNS, 1 + $urandom_range(5));
+endtask
+
+task automatic random_action();
+  int unsigned pick = $urandom_range(99);
+  int unsigned state = expect_at(cycle).state;
+  int unsigned bits = ctl.warmup() + ctl.length() + DEPTH;
+  if (trace) note($sformatf("action %0d in %s", pick, state_name(state)));
+  if (pick < 18) begin
+    if (state inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN})
+      ctl_commit(LBM_OP_WRITE, $urandom_range(NUM_FIELDS - 1), $urandom);
+    else random_write();
+  end else if (pick < 26) begin
+    if (awake_in && !(state inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN}))
+      random_sizes();
+    ctl_commit(LBM_OP_START_BIST, $urandom_range(NUM_FIELDS - 1), '0);
+  end else if (pick < 34) begin
+    if (awake_in && !(state inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN}))
+      random_sizes();
+    ctl_commit(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+  end else if (pick < 56) begin
+    if (state == LBM_STATE_SCAN || state == LBM_STATE_WINDOW && steady.state == LBM_STATE_SCAN) begin
+      case ($urandom_range(
+          5
+      ))
+        0: bits = bits - 1;
+        1: bits = bits + 1;
+        2: bits = 1 + $urandom_range(bits);
+        default: ;
+      endcase
+      if (bits > COMMIT_BITS) bits = COMMIT_BITS;
+      scan_pattern(bits, $urandom_range(4) != 0);
+    end else if (!(state inside {LBM_STATE_WINDOW, LBM_STATE_SCAN}) &&
+                 steady.state != LBM_STATE_SCAN) begin
+      data_commit(1 + $urandom_range(60), $urandom_range(1));
+    end
+  end else if (pick < 64) begin
+    ctl_commit(LBM_OP_STOP, $urandom_range(NUM_FIELDS - 1), '0);
+  end else if (pick < 69) begin
+    ctl_commit(LBM_OP_EXIT, $urandom_range(NUM_FIELDS - 1), '0);
+  end else if (pick < 78) begin
+    ctl_commit($urandom_range(1) ? LBM_OP_NOP : 6 + $urandom_range(1), $urandom_range(NUM_FIELDS - 1
+               ), $urandom);
+  end else if (pick < 84) begin
+    if ($urandom_range(1)) set_power(1'b0, 1'b1);
+    else set_power(1'b1, 1'b0);
+    wait_cycles($urandom_range(100));
+    set_power(1'b1, 1'b1);
+  end else if (pick < 88) begin
+    wait_cycles($urandom_range(200));
+    reset_companion(1 + $urandom_range(4), $urandom_range(1), $urandom_range(1), ctl_word(
+                    LBM_OP_WRITE, LBM_FIELD_SEED, $urandom | 1));
+  end else begin
+    wait_cycles($urandom_range(300));
+  end
+endtask
+
+task automatic test_random();
+  start_up(40, $urandom);
+  configure($urandom | 1, 2, 24, 2, 1, 1, 1, 8);
+  for (int unsigned n = 0; n < 200; n++) random_action();
+  exit_and_wake();
+endtask
