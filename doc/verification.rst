@@ -468,15 +468,23 @@ inputs of the load.
        control commit whose capture or first shift is in the first cycle
        after reset, the fields afterwards, the domain held in reset, and a
        whole run after it
+   * - ``unit_lbist_random_1`` to ``_3``
+     - 200 random actions each: writes of any field and value, starts, STOP,
+       EXIT, NOP and unassigned ops at random cycles, patterns of random
+       length with and without capture, data commits against a high busy bit,
+       a fall of either power input, and resets with a control commit in the
+       first cycle after them
    * - ``unit_lbist_c1_*``, ``unit_lbist_c32_mask``, ``unit_lbist_c40_*``,
        ``unit_lbist_c64_*``
      - the tests of their names at the other sizes
 
 The specification does not say whether a generator step requested in the
-update cycle of a STOP is taken. The testbench allows both values of the
-generator until the chain inputs show one, prints which, and leaves the
-model's data predictions unchecked until the next start of a run, because
-the model takes the step. An update in the first cycle after reset is not
+update cycle of a STOP or EXIT is taken. The testbench allows both values of
+the generator until the chain inputs show one and prints which. The model
+takes the step, and it drops test mode in the cycle a power fall reaches it
+while the companion may take up to 64 cycles, so after either case the
+testbench leaves the model's signature, bank bits and cells unchecked until
+the next START_BIST or reset. An update in the first cycle after reset is not
 tested, because the contents of the control shift register after reset are
 not specified.
 
