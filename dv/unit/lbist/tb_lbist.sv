@@ -282,7 +282,6 @@ module tb_lbist
   logic [NUM_CHAINS-1:0] so_last = '0;
   logic [NUM_CHAINS-1:0] so_before = '0;
   logic [63:0] masked_last = '0;
-  bit compare_loads = 1'b1;
 
   function automatic logic [NUM_CHAINS-1:0] phase_shift(logic [31:0] g);
     logic [63:0] all = lbm_phase_shift(g);
@@ -367,7 +366,7 @@ module tb_lbist
       chain_shifts++;
     end
     if (pulse_seen) begin
-      if (loads.size() != 0 && compare_loads) check_loads();
+      if (loads.size() != 0) check_loads();
       loads.delete();
     end
 
@@ -426,7 +425,7 @@ module tb_lbist
         gen_next.delete();
         gen_reg_known = 1'b0;
         gen_alternative_valid = 1'b0;
-        // the model aborts at once, the design within 64 cycles, so their shifts part
+        // the model aborts at once and the design up to 64 cycles later, so their shifts may differ
         if (e.state inside {LBM_STATE_BIST, LBM_STATE_WINDOW}) model_differs = 1'b1;
       end
 
@@ -568,7 +567,6 @@ module tb_lbist
 
   // an early select rises with the first step, as in the first cycle after a reset
   bank_t commit_bits;
-  bank_t data_sent;
 
   initial begin : driver
     request_t r;
@@ -648,7 +646,6 @@ module tb_lbist
       else if (!r.data) ctl_commit_done(r);
       else begin
         data_captured = commit_captured;
-        data_sent = commit_bits;
         model_data_done(r.length);
       end
       commits_done++;
@@ -831,7 +828,6 @@ module tb_lbist
 
   // data segment
   bank_t data_captured;
-  bit data_taken;
 
   // a commit without capture starts its count at its first shift
   bit commit_counting = 1'b0;
@@ -869,8 +865,7 @@ module tb_lbist
 
   function automatic void data_update_taken(int unsigned length, bit capture, bank_t bits);
     cycle_t e;
-    data_taken = !expect_at(update_cycle).busy;
-    if (!data_taken) return;
+    if (expect_at(update_cycle).busy) return;
     ctl.shift_count = 13'(scan_count);
     if (scan_count != ctl.warmup() + ctl.length() + DEPTH) ctl.length_error = 1'b1;
     e = expect_at(update_cycle + 1);
@@ -943,7 +938,6 @@ module tb_lbist
   int unsigned checked_bank_bits = 0;
   int unsigned checked_cells = 0;
   int unsigned checked_shifts = 0;
-  bit model_paused = 1'b0;
   // set once the design has taken the other reading of a point the specification leaves open;
   // the model's data predictions are left unchecked until the next start of a run or reset
   bit model_differs = 1'b0;
@@ -959,7 +953,7 @@ module tb_lbist
   endtask
 
   function automatic bit model_ready(longint t);
-    return model != null && !model_paused && t >= model.now;
+    return model != null && t >= model.now;
   endfunction
 
   function automatic void model_configure_domain();
@@ -967,7 +961,7 @@ module tb_lbist
   endfunction
 
   function automatic void model_cycle();
-    if (model == null || model_paused) return;
+    if (model == null) return;
     if (!rst_n && cycle >= model.now) model.reset(cycle);
     if (awake_now() != model_awake && cycle > model.now) begin
       model.set_awake(awake_now(), cycle);
@@ -1049,7 +1043,7 @@ module tb_lbist
   // responses bit by bit, and the chain loads at the start of the window
   function automatic void model_data_done(int unsigned length);
     int unsigned wrong = 0;
-    if (model_update < 0 || model_paused || model_differs) return;
+    if (model_update < 0 || model_differs) return;
     if (update_cycle != model_update) error("test: data commit off its planned cycles");
     for (int unsigned k = 0; k < length; k++) begin
       if (!model.bank_unknown[k]) checked_bank_bits++;
@@ -1073,7 +1067,7 @@ module tb_lbist
   // signature and cells against the model at the current cycle
   function automatic void model_check_signature();
     logic [31:0] known;
-    if (model == null || model_paused) return;
+    if (model == null) return;
     if (model.now > cycle) begin
       error("test: model ahead of the check");
       return;
@@ -1102,7 +1096,7 @@ module tb_lbist
   endfunction
 
   function automatic void model_check_commit();
-    if (model == null || model_paused || model_differs || model.now > cycle) return;
+    if (model == null || model_differs || model.now > cycle) return;
     model.advance(cycle);
     model_compare_domain(model.domain, "after the window");
   endfunction
