@@ -739,6 +739,113 @@ Chain tests
    * - ``mem_first_cycle``
      - a reset with the wake request held through it, an APB read in the
        first cycle after it and the first packets during the new run
+   * - ``lbist_fields``
+     - the companions' control registers through packets: reset values of
+       every field, NO_POWER while the domain sleeps, legal and refused
+       values of every writable field, read-only and absent fields (MASK_HI
+       of the 32-chain companion), the unassigned ops, STOP and EXIT in IDLE
+   * - ``lbist_signature``
+     - a logic BIST run on each companion with no fault, its signature equal
+       to the model's, every chain shift and capture pulse on the
+       specification's schedule, DONE with PATTERN_COUNT equal to P, then EXIT
+   * - ``lbist_faults``
+     - a stuck-at and a slow-to-rise fault on each companion, each giving the
+       model's faulty signature, different from the good one
+   * - ``lbist_delay_pulses``
+     - a slow-to-rise fault caught with two capture pulses and missed with one
+   * - ``lbist_rates``
+     - shift rates 1, 2, 4 and 8 giving one signature, with run times on the
+       specification's formula, growing by (P + 1)(L - 1)(R - 1)
+   * - ``lbist_lb1``
+     - LB1: a two-cycle path that passes at interval 2 and fails at interval
+       1, and a delay fault on a one-cycle path caught at interval 2
+   * - ``lbist_mask_hi``
+     - LB4: an unknown source in chain 35 of the 40-chain companion. Unmasked,
+       the model marks the signature unknown and it is not compared. Masked
+       through MASK_HI, the signature equals the model's.
+   * - ``lbist_status_run``
+     - STATUS and PATTERN_COUNT read during a long run, which still ends with
+       the signature of an undisturbed run
+   * - ``lbist_stop``
+     - STOP in mid-shift and in mid-window (STOPPED, test mode held, no
+       further chain shift, the signature of the shifts up to the STOP), and
+       EXIT in mid-run with the domain held in reset
+   * - ``lbist_refusals``
+     - START_BIST and START_SCAN refused while the domain sleeps,
+       START_SCAN refused with W + L + D of 4,097 and with L of 4,096 and
+       taken at exactly 4,096, and START_BIST, WRITE and START_SCAN refused
+       while a run goes on
+   * - ``lbist_power_off``
+     - the power-off request and a power-good drop, each in mid-shift and in
+       mid-window, with every domain output low within 64 cycles, ABORTED,
+       and PATTERN_COUNT and SIGNATURE held. A power-off request in IDLE
+       changes nothing, and one in DONE aborts.
+   * - ``lbist_reset``
+     - LB2: hub 2 reset with its companion in mid-run, every companion output
+       low from the second reset cycle, the domain held in reset with its
+       cells cleared until its next wake, and a run from the start passing
+   * - ``lbist_limits``
+     - runs of one shift per group, of one pulse without settle cycles, of the
+       longest window at rate 8, with a chain length above every chain and
+       with chains masked through MASK_LO, and STOP in DONE changing nothing
+   * - ``lbist_run_time``
+     - one run of 20 patterns of 32 shifts at rate 2 measured from the
+       START_BIST update to DONE and printed beside the specification's T
+   * - ``scan_random``
+     - random compressed patterns on both companions at once (hub 2 through
+       three hops), with random W, N, I and S, a stuck-at cell and two chains
+       masked on hub 1, an unknown source in chain 35 of hub 2 behind its
+       MASK_HI bit and one commit without capture. Every chain load is checked cell by cell and
+       every response read back is compared with the model, and the data
+       updates, the domain's capture edges and PATTERN_COUNT count every
+       commit once. In this and every other ``scan_*`` test the pins of each
+       capture window and the busy bit from the last chain shift to the
+       cycle after the window follow the specified schedule.
+   * - ``scan_max_length``
+     - LB5: START_SCAN refused with L of 4,096 and with W + L + D of 4,097,
+       taken with W 0 and L 4,092, then full-length patterns of 4,096 bits
+       checked against the model
+   * - ``scan_short_commit``
+     - LB5: a data commit one bit short and one bit long, each setting the
+       length error flag with its count in STATUS, the window taken all the
+       same, and the flag cleared by EXIT and by START_SCAN
+   * - ``scan_busy_outside``
+     - data commits in IDLE, STOPPED and after EXIT answered BUSY by the
+       hub without a sequence step (the same number refused twice), the
+       commit taken after START_SCAN, and START_SCAN, START_BIST and WRITE
+       refused with BUSY in SCAN
+   * - ``scan_lb3``, ``scan_lb3_hub2``
+     - LB3 on the companion of hub 1 and of hub 2: two data commits back to
+       back, the second decided in each of the first ten cycles after the
+       first one's update pulse. Every second
+       commit is answered BUSY or runs whole, the busy pin is low in the
+       decision cycle of every commit taken, and both banks read back equal
+       the model. The test prints the offsets it produced.
+   * - ``scan_noise_1``
+     - compressed patterns on both companions with half-bit flips at 1e-4 on
+       every wire and retries. Each pattern is applied exactly once, by the
+       data updates, the capture edges and PATTERN_COUNT, and the responses
+       equal the model.
+   * - ``scan_power_off``
+     - a power-good drop on hub 1 and a power-off request on hub 2 while a
+       data commit shifts. Test mode, scan enable and clock enable fall within
+       64 cycles, the companion reports ABORTED, the hub's commit ends with
+       no update pulse and its bank answers ABORTED, a start is refused while
+       the domain sleeps and a data commit is answered BUSY, and compressed
+       mode works again after the next wake.
+   * - ``scan_abort_generator``
+     - the commit of ``scan_power_off`` with random tester bits. G must hold
+       the steps of every shift of the stopped commit that came with the
+       busy pin low, and START_SCAN keeps it, so the chain inputs in SCAN
+       show it until the next capture pulse. In ``scan_power_off`` the
+       stopped commit carries zero bits, which keep G at 0.
+   * - ``scan_boot``
+     - compressed patterns on hub 1 while its march boot repairs four
+       instances, both results equal to their models
+   * - ``scan_cost``
+     - cycles per compressed pattern at L 256 and W 32 on each companion,
+       from the first START of its loads to the last END of its read
+       answers, one pattern at a time and streamed through both banks
 
 Gate level and equivalence
 --------------------------
