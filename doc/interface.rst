@@ -1566,8 +1566,9 @@ cycle v + 1, takes no further chain shift and enters STOPPED with
 ``o_scan_en`` and ``o_clk_en`` from cycle v + 1, takes no further chain shift
 and enters IDLE. ``o_chain_si`` is low from the same cycle. After a STOP, an
 EXIT or a power abort the signature holds the steps of every chain shift that
-reached the domain up to the cycle of the op or abort, and G takes no further
-step. A data shift in the cycle in which the op or abort acts is not taken.
+reached the domain up to the cycle of the op or abort. G takes no step in
+that cycle or after it, so neither a logic BIST step requested in that cycle
+nor a data shift in it is taken.
 
 When the domain is not awake while ``o_test_mode`` is high, whatever the state,
 the companion takes the same stop as EXIT and enters ABORTED. An EXIT in the

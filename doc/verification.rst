@@ -388,7 +388,8 @@ Where the specification leaves a choice, the model makes these:
 - PATTERN_COUNT holds the new count from cycle r + 1 of a window, as the
   specification says.
 - After STOP in cycle v, the MISR steps of chain shifts up to cycle v still
-  complete, and generator steps already requested are taken.
+  complete. A generator step requested in cycle v itself is not taken, as the
+  specification says.
 - The MISR step of a chain shift in cycle c is seen from cycle c + 2.
 - A fall of the domain's power in test mode drops test mode in the cycle the
   model is told of it, although the companion may take up to 64 cycles.
@@ -479,13 +480,15 @@ inputs of the load.
        ``unit_lbist_c64_*``
      - the tests of their names at the other sizes
 
-The specification does not say whether a generator step requested in the
-update cycle of a STOP or EXIT is taken. The testbench allows both values of
-the generator until the chain inputs show one and prints which. The model
-takes the step, and it drops test mode in the cycle a power fall reaches it
-while the companion may take up to 64 cycles, so after either case the
-testbench leaves the model's signature, bank bits and cells unchecked until
-the next START_BIST or reset. An update in the first cycle after reset is not
+The specification now says that a generator step requested in the update
+cycle of a STOP or EXIT is not taken, and the model follows it. The
+testbench's own prediction still allows both values of the generator until
+the chain inputs show one, prints which, and after the reading without the
+step leaves the model's signature, bank bits and cells unchecked until the
+next START_BIST or reset. The same holds after a power abort, because the
+model drops test mode in the cycle a power fall reaches it while the
+companion may take up to 64 cycles. Making the testbench's prediction strict
+is left open. An update in the first cycle after reset is not
 tested, because the contents of the control shift register after reset are
 not specified.
 

@@ -934,6 +934,8 @@ package sbr_lbist_model_pkg;
 
       // ops, power and reset at this edge
       if (op_word.exists(t)) begin
+        // no generator step in the cycle of a STOP or EXIT
+        if (op_word[t][38:36] inside {LBM_OP_STOP, LBM_OP_EXIT}) generator = generator_now;
         apply_op(op_word[t]);
         op_word.delete(t);
       end
