@@ -5,11 +5,16 @@ SoC. One hub is placed per domain, and the hubs are chained hop by hop from the
 chip's two test pins. Each hub has a Manchester-coded packet port upstream and
 downstream with credit flow control in 32-bit flits, an APB3 slave for boot
 firmware, a shared test bus to the domain's SRAM instances, a serial repair
-chain and a scan interface to up to 64 segments.
+chain and a scan interface to up to 64 segments. Beside a hub, in each domain
+that has scan logic, a logic BIST companion tests the domain's scan chains. It
+is reached through two of the hub's segments and runs either pseudo-random
+logic BIST with a signature or compressed scan with the tester's patterns.
 
-This is release 1.0. It has every feature of the requirements, and the default
-build is laid out in ASAP7 at 480 MHz with the routed netlist proved equal to
-the RTL.
+This is release 1.0 with the logic BIST companion added. The hub has every
+feature of the requirements, and its release 1.0 build is laid out in ASAP7 at
+480 MHz with the routed netlist proved equal to the RTL. The companion is
+built, synthesized and tested at the top level through packets. Its
+coverage, formal proofs and layout are not done yet (see the known issues).
 
 ```
               +------------------------------ sbr_top ------------------------------+
@@ -24,6 +29,17 @@ the RTL.
               |                                     |        |      |               |
               |                                     v        v      v               |
               |                               segments   march BIST  repair chain  |
+              +---------------------------------------------------------------------+
+                                                    |  segment k, k + 1
+                                                    v
+              +----------------------------- sbr_lbist -----------------------------+
+              | control register --> mode sequencer ----> o_test_mode, o_scan_en,   |
+              |        |                   |                 o_clk_en --> domain    |
+              |        |                   v                                        |
+              | data segment --> generator + phase shifter --> o_chain_si --> domain|
+              |        ^                                                            |
+              |        +------ compactor <-- mask <-- chain registers <-- i_chain_so|
+              |                    \--> MISR (signature)                           |
               +---------------------------------------------------------------------+
 ```
 
@@ -57,12 +73,32 @@ The interface, the packet format and the register map are specified in
   power-off request.
 - Register file shared by packets and APB, with the full register map and a
   level interrupt.
+- A busy input per segment, so a segment controller can refuse a commit
+  (answered BUSY with the sequence number kept).
+
+Logic BIST companion (`sbr_lbist`, 1 to 64 chains):
+
+- A 40-bit control register on one hub segment: ops NOP, WRITE, START_BIST,
+  START_SCAN, STOP and EXIT, twelve fields, status and read-back of any field
+  in the next commit, and refusals while running or while the domain sleeps.
+- Logic BIST: a 32-bit generator from a programmed seed through a phase
+  shifter of three taps per chain, a first load with the MISR off, then P
+  patterns of a capture window and L shifts into a 32-bit MISR (chains above
+  31 fold onto it), at a shift rate of 1, 1/2, 1/4 or 1/8.
+- Capture window of 1 to 4 at-speed pulses, 1, 2, 4 or 8 hub cycles apart,
+  with 0 to 7 settle cycles of scan enable on each side.
+- Compressed scan on a second segment: each data commit of W + L + 4 bits
+  feeds the tester's bits into the generator, loads every chain at once and
+  returns the XOR of the masked chain outputs in the same commit's capture
+  data; its length is checked, and the segment is busy through its window.
+- Two chain mask fields, a power abort within 64 cycles of a power input
+  falling, and every output toward the domain from a flip-flop.
 
 ## Layout
 
 | folder | contents |
 | --- | --- |
-| `rtl/` | RTL, one module per file, and the file list `sbr_top.f` |
+| `rtl/` | RTL, one module per file, the file lists `sbr_top.f` and `sbr_lbist.f`, and in `rtl/gen/` the script that writes the phase shifter table into `sbr_lbist_pkg.sv` and `doc/lbist_taps.rst` |
 | `dv/` | testbenches, bus-functional models, reference model, protocol models, mutant table |
 | `doc/` | specification, design review, protocol model notes |
 | `syn/` | timing constraints, layout settings (`config.mk`) and the layout report check |
@@ -95,9 +131,14 @@ Figures of this release, each from the make target named.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| cells, default build | under 12,000 | 8,905 | `make synth` |
+| cells, default build | under 12,000 | 8,780 | `make synth` |
 | flip-flops, default build | under 1,600 | 1,462 | `make synth` |
-| worst setup slack of the data paths at 2,083 ps, slow corner, before placement | 0 or more | +258.8 ps (`u_iae_shift.last_r` to `u_iae_cmd.word_r`), +139.6 ps with the layout estimate of clock tree and port buffers, no negative endpoint | `make synth` |
+| worst setup slack of the data paths at 2,083 ps, slow corner, before placement | 0 or more | +68.7 ps (`u_iae_cmd.command_r` to `u_regs.record_state_r`), +11.1 ps with the layout estimate of clock tree and port buffers, no negative endpoint | `make synth` |
+| companion at 32 chains: cells | under 4,000 | 1,657 | `make synth-lbist` |
+| companion at 32 chains: flip-flops | under 500 | 350 (control register 158, compactor 65, generator 64, sequencer 59, synchronizers 4) | `make synth-lbist` |
+| companion at 32 chains: worst setup slack at 2,083 ps, slow corner, before placement | 0 or more | +313.7 ps (`i_seg_update` to `u_ctrl.scan_fits_r`), +399.3 ps with the layout estimate | `make synth-lbist` |
+| logic BIST run time from the START_BIST update to DONE | the specification's T = (P + 1)(L - 1)R + P(2S + (N - 1)I + 5) + 5 | equal to T in every run measured, for example 1,567 cycles at 40 chains, P 20, L 32, R 2, N 2, I 2, S 3; 145, 235, 415 and 775 cycles at R 1, 2, 4 and 8 with one signature | `make test` (`chain_lbist_run_time`, `chain_lbist_rates`) |
+| cycles per compressed pattern at L 256, W 32, from the first START of its loads to the last END of its read answers | none set | 14,688 one at a time and 11,821 streamed through both banks on hub 1 (32 chains, two hops); 16,175 and 12,055 on hub 2 (40 chains, three hops) | `make test` (`chain_scan_cost`) |
 | staging RAM macros | two 256 x 32 | 2, 688 of 1,811 um2 | `make synth` |
 | link busy after the first flit lands, sustained 4,096-bit shifts to hub 2, each hop offset by +2% | 95% or more on every link | 100.00%, 98.00%, 96.05% (tester to hub 0, hub 0 to hub 1, hub 1 to hub 2) | `make test` (`chain_shift_sustained_p2`) |
 | the same, each hop offset by -2% | 95% or more on every link | 96.52%, 98.18%, 100.00% | `make test` (`chain_shift_sustained_m2`) |
@@ -164,4 +205,12 @@ Flip-flops by unit in the default build (`make synth`):
 | the layout check finds nets with no wire at all, but no open inside a partly routed net | the router reports rule violations only, and no separate open check is run |
 | gate-level runs use no delays: the kit's cell models run with their specify blocks off, and the netlist's outputs reach the testbench 50 ps after the clock | they check function and reset behaviour, not timing, which `make pnr` checks by static analysis |
 | hub 0 boots in 10,330 cycles in `chain_mem_boot_three`, above the 10,064 that the hub 1 bound would give when scaled to its two small instances | the specification sets a bound for hub 1 only, so the figure is printed and not checked |
+| the logic BIST companion has no coverage run, formal proofs, layout, routed-netlist equivalence or gate-level run yet, and `.ci/run` does not cover it beyond lint, elab, test and mutants | they are the next step of the companion's closure; `make coverage` takes `rtl/` as before and so counts the companion's lines without its cover points |
+| the hub's layout figures above are those of release 1.0, before the segment busy input; `make pnr` was not run on the changed RTL | the synthesis slack fell from +258.8 ps to +68.7 ps (+11.1 ps with the layout estimate) on a path that does not pass the new logic (`make synth`) |
+| `make synth-lbist` reads the hub's constraints, with their 600 ps input delay on the segment controls | the companion has no constraint file of its own yet, and the hub drives its segment controls from state decodes, not from flip-flops |
+| the companion testbench's own prediction allows a generator step in the cycle of a STOP or EXIT, and the model's data checks pause after a STOP, EXIT or power abort until the next start | the specification now forbids the step and the model follows it, but the testbench's tolerance was kept; the model drops test mode when it is told of a power fall, while the companion may take up to 64 cycles |
+| a control-segment update in the first cycle after reset is not tested | the contents of the control shift register after reset are not specified; a capture and a first shift in that cycle are tested |
+| in `chain_scan_lb3_hub2` the hub never decides a data commit 2 cycles after the previous update pulse | the offsets come from packet timing through three hops; hub 1 produced all ten offsets, and `unit_lbist_scan_lb3` places every offset directly |
+| the cycles per compressed pattern at 32 chains are measured through two hops | the 32-chain companion sits on hub 1; the three-hop figure is for the 40-chain companion on hub 2 (`chain_scan_cost`) |
+| the companion's sequencer has 59 flip-flops against an estimate of about 45 | the pattern and shift counts that the specification reports take 29; the companion is within its budget of 500 |
 | the staging RAM's platform model ORs the data of overlapping writes and drives X on its read data when not read | the gate-level runs use the project's own model of the macro (`dv/gate/fakeram7_256x32.sv`); the RTL simulation model reads X in the same cases, so a read of stale data shows in simulation |
