@@ -4,7 +4,7 @@ localparam int unsigned SCAN_DATA_BANK = 0;
 localparam int unsigned SCAN_RING = 64;
 localparam int unsigned SCAN_RECORD_TIMEOUT = 200;
 
-// data commits of each companion as the hub's pins show them
+// data segment pins per companion
 
 bit scan_on[NUM_HUBS] = '{default: 1'b0};
 longint scan_cycle[NUM_HUBS] = '{default: 0};
@@ -27,13 +27,13 @@ longint scan_window_u[NUM_HUBS] = '{default: -1};
 int unsigned scan_window_errors[NUM_HUBS] = '{default: 0};
 int unsigned scan_windows_checked[NUM_HUBS] = '{default: 0};
 
-// expected capture data of each bank, from the model after the commit that filled it
+// expected capture data per bank
 logic [LBM_MAX_BITS-1:0] scan_expect[NUM_HUBS][2];
 logic [LBM_MAX_BITS-1:0] scan_unknown[NUM_HUBS][2];
 int unsigned scan_expect_length[NUM_HUBS][2];
 bit scan_expect_valid[NUM_HUBS][2] = '{default: '{default: 1'b0}};
 
-// packets on the wire into the hub and the commits they start, and the fall of the power inputs
+// wire starts, commits and power falls
 bit scan_record_on[NUM_HUBS] = '{default: 1'b0};
 int unsigned scan_starts_seen[NUM_HUBS] = '{default: 0};
 longint scan_start_cycles[NUM_HUBS][$];
@@ -45,7 +45,7 @@ longint scan_power_fall[NUM_HUBS] = '{default: -1};
 longint scan_quiet_after[NUM_HUBS] = '{default: -1};
 logic scan_last_wake[NUM_HUBS] = '{default: 1'b0};
 
-// shifts of the open data commit, for one that a power abort ends without an update pulse
+// shifts of the open data commit
 longint scan_open_capture[NUM_HUBS] = '{default: -1};
 longint scan_open_shift_cycles[NUM_HUBS][$];
 bit scan_open_shift_bits[NUM_HUBS][$];
@@ -54,10 +54,10 @@ int unsigned scan_aborted_shifts[NUM_HUBS] = '{default: 0};
 bit scan_open_updated[NUM_HUBS] = '{default: 1'b0};
 int unsigned scan_aborted_commits[NUM_HUBS] = '{default: 0};
 
-// the idle pin check sees the testbench's own commits as open while a test holds this
+// commits the hub may refuse
 bit scan_keep_open[NUM_HUBS] = '{default: 1'b0};
 
-// configuration each test wrote into a companion
+// fields written
 int unsigned scan_warmup[NUM_HUBS];
 int unsigned scan_length[NUM_HUBS];
 int unsigned scan_pulses[NUM_HUBS];
@@ -68,7 +68,7 @@ function automatic int unsigned scan_bits(int unsigned h);
   return scan_warmup[h] + scan_length[h] + LBM_DEPTH;
 endfunction
 
-// cycles from a data update pulse to the last cycle of its window
+// window end after the update pulse
 function automatic int unsigned scan_window_end(int unsigned h);
   return 2 * scan_settle[h] + (scan_pulses[h] - 1) * scan_interval[h] + 4;
 endfunction
@@ -85,7 +85,7 @@ function automatic int unsigned scan_wire_starts(int unsigned h);
   return (h == 1) ? mon_dn0.n_start : mon_dn1.n_start;
 endfunction
 
-// cells after the chain shifts of a commit, then the bits the hub read, against the model
+// chain load and scan-out against the model
 function automatic void scan_record(int unsigned h, int unsigned bank);
   lbm_lbist m = lbist_ref[h];
   int unsigned n = dat_shifts[h];
@@ -131,7 +131,7 @@ function automatic void scan_record(int unsigned h, int unsigned bank);
   scan_expect_valid[h][bank] = 1'b1;
 endfunction
 
-// the pins from the last chain shift to the cycle after the window, on the specified schedule
+// window pins
 function automatic void scan_window_pins(int unsigned h, longint t);
   longint u = scan_window_u[h];
   longint a = u + 2;
@@ -186,7 +186,7 @@ function automatic void scan_commit_aborted(int unsigned h);
                  (count == 0) ? -1 : scan_open_shift_cycles[h][count-1] - scan_power_fall[h]));
 endfunction
 
-// G after the first shifts of the last aborted commit, as the chain inputs show it in SCAN
+// chain inputs after k aborted shifts
 function automatic logic [63:0] scan_aborted_inputs(int unsigned h, int unsigned shifts);
   logic [31:0] g = '0;
   for (int k = 0; k < shifts && k < scan_open_shift_bits[h].size(); k++)
@@ -210,13 +210,13 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
     return;
   end
 
-  // the wire into the hub
+  // wire into the hub
   if (scan_wire_starts(h) != scan_starts_seen[h]) begin
     scan_starts_seen[h] = scan_wire_starts(h);
     if (scan_record_on[h]) scan_start_cycles[h].push_back(t);
   end
 
-  // a fall of either power input, then the domain outputs low
+  // power fall, then outputs low
   if (scan_last_wake[h] === 1'b1 && wake !== 1'b1) begin
     scan_power_fall[h]  = t;
     scan_quiet_after[h] = -1;
@@ -226,7 +226,7 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
       lbist_scan_en[h] === 1'b0 && lbist_clk_en[h] === 1'b0 && lbist_chain_si(h) === '0)
     scan_quiet_after[h] = t - scan_power_fall[h];
 
-  // select rises and the data segment's update pulse
+  // selects and data updates
   if (sel !== '0 && !scan_any_open[h]) scan_any_select_cycle[h] = t;
   scan_any_open[h] = sel !== '0;
   if (sel[lbist_dat_seg(h)] === 1'b1) begin
@@ -267,7 +267,7 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
 
   if (scan_window_u[h] >= 0) scan_window_pins(h, t);
 
-  // the last chain shift is in cycle u + 1 and the window's first pulse comes later
+  // between the last chain shift and the first pulse
   if (scan_pending[h] && t == scan_pending_at[h]) begin
     scan_pending[h] = 1'b0;
     scan_record(h, scan_pending_bank[h]);
@@ -279,7 +279,7 @@ always @(negedge clk2) scan_watch(2, rst2_n);
 always @(posedge clk1) if (scan_keep_open[1]) seg_commit_open[1] = 1'b1;
 always @(posedge clk2) if (scan_keep_open[2]) seg_commit_open[2] = 1'b1;
 
-// the companion's busy pin in an earlier cycle, while it is still in the ring
+// busy pin of a recent cycle
 function automatic logic scan_busy_at(int unsigned h, longint t);
   if (t <= scan_cycle[h] - SCAN_RING || t > scan_cycle[h]) return 1'bx;
   return scan_busy_ring[h][t%SCAN_RING];
@@ -294,7 +294,7 @@ task automatic scan_begin(int unsigned h, int unsigned cells, int unsigned table
   for (int b = 0; b < 2; b++) scan_expect_valid[h][b] = 1'b0;
 endtask
 
-// the hub model's view of the data segment's busy bit, from the companion's model
+// data segment busy for the hub model
 function automatic void scan_model_busy(int unsigned h);
   int unsigned state = lbist_ref[h].state;
   model_set_seg_busy(h, lbist_dat_seg(h), !(state == LBM_STATE_SCAN || state == LBM_STATE_WINDOW));
@@ -306,7 +306,7 @@ task automatic scan_status(int unsigned h, int unsigned state, int unsigned resu
   expect_status(h, status, state, result, what);
 endtask
 
-// fields of compressed mode; the model refuses what the specification refuses
+// compressed mode fields
 task automatic scan_configure(int unsigned h, int unsigned warmup, int unsigned length,
                               int unsigned pulses, int unsigned interval, int unsigned settle,
                               logic [31:0] mask_lo = '0, logic [31:0] mask_hi = '0);
@@ -330,7 +330,7 @@ task automatic scan_configure(int unsigned h, int unsigned warmup, int unsigned 
                    warmup, length, pulses, interval, settle));
 endtask
 
-// warm-up and chain length alone, the window fields at their reset values
+// warm-up and length only
 task automatic scan_configure_short(int unsigned h, int unsigned warmup, int unsigned length);
   logic [CTL_BITS-1:0] captured;
   scan_warmup[h] = warmup;
@@ -354,7 +354,7 @@ task automatic scan_start(int unsigned h, string what);
   scan_model_busy(h);
 endtask
 
-// tester bits of one commit, chosen at random
+// tester bits
 function automatic logic [LBM_MAX_BITS-1:0] scan_draw(int unsigned n);
   logic [LBM_MAX_BITS-1:0] bits = '0;
   for (int w = 0; w < (n + 31) / 32; w++) bits[w*32+:32] = $urandom;
@@ -389,7 +389,7 @@ task automatic scan_wait_record(int unsigned h, int unsigned count, string what)
     fail($sformatf("%s: hub %0d data commit not seen at the pins", what, h));
 endtask
 
-// the captured chunks against the hub model and against the companion's model
+// read-back against both models
 task automatic scan_read_back(int unsigned h, int unsigned bank, string what,
                               output int unsigned known);
   int unsigned n = scan_expect_length[h][bank];
@@ -441,7 +441,7 @@ task automatic scan_read_back(int unsigned h, int unsigned bank, string what,
   end
 endtask
 
-// one pattern from loads to read-back; a length other than W + L + D is a malformed pattern
+// one pattern
 task automatic scan_pattern(int unsigned h, int unsigned bank, int unsigned n, string what,
                             output int unsigned known);
   int unsigned recorded_before = scan_recorded[h];
@@ -453,7 +453,7 @@ task automatic scan_pattern(int unsigned h, int unsigned bank, int unsigned n, s
   scan_read_back(h, bank, what, known);
 endtask
 
-// loads, commits and read-back on several companions at once
+// patterns on several companions
 task automatic scan_patterns_together(int unsigned hubs[$], int unsigned count, string what,
                                       int no_capture = -1);
   int unsigned recorded_before[NUM_HUBS];
@@ -465,7 +465,6 @@ task automatic scan_patterns_together(int unsigned hubs[$], int unsigned count, 
       recorded_before[h] = scan_recorded[h];
       scan_load(h, SCAN_DATA_BANK, scan_draw(scan_bits(h)), scan_bits(h), label);
     end
-    // G is not cleared for a commit without capture, and the pattern still counts
     foreach (hubs[i]) scan_commit(hubs[i], SCAN_DATA_BANK, scan_bits(hubs[i]), label, p != no_capture);
     sh_drain(label);
     foreach (hubs[i]) begin
@@ -475,14 +474,14 @@ task automatic scan_patterns_together(int unsigned hubs[$], int unsigned count, 
     foreach (hubs[i]) begin
       int unsigned h = hubs[i];
       scan_read_back(h, SCAN_DATA_BANK, label, known[h]);
-      // from the second pattern on the chains hold loads of the generator
+      // known responses from the second pattern on
       if (p > 0 && known[h] == 0)
         fail($sformatf("%s: hub %0d, the model predicts no response bit", label, h));
     end
   end
 endtask
 
-// the count of the last data commit and the length error flag in STATUS
+// STATUS count and length error
 task automatic scan_check_count(int unsigned h, int unsigned count, bit flag, string what);
   logic [31:0] value;
   logic [7:0] status;
@@ -498,7 +497,7 @@ task automatic scan_summary(int unsigned h, string what);
                  scan_bits_compared[h]));
 endtask
 
-// windows counted three ways against the commits sent since the start
+// windows against commits
 task automatic scan_check_windows(int unsigned h, int unsigned commits, int unsigned updates_before,
                                   int unsigned captures_before, string what);
   logic [31:0] value;
@@ -517,7 +516,7 @@ endtask
 
 // tests
 
-// random patterns on both companions, every load and response against the model
+// random patterns on both companions
 task automatic test_scan_random();
   localparam int unsigned PATTERNS = 6;
   int unsigned hubs[$] = '{1, 2};
@@ -526,8 +525,7 @@ task automatic test_scan_random();
   mem_setup();
   scan_begin(1, CHAIN_MAX_CELLS, 11);
   scan_begin(2, 50, 12);
-  // a stuck cell on hub 1 and two chains masked, an unknown source in chain 35 of hub 2 behind
-  // its mask bit
+  // faults and masked chains
   domain_cfg[1].set_fault(7, 3, sbr_domain_pkg::FAULT_SA1);
   domain_configure(1);
   domain_cfg[2].set_fault(35, 2, sbr_domain_pkg::FAULT_X);
@@ -558,7 +556,7 @@ task automatic test_scan_random();
   lbist_wrap_up("scan random");
 endtask
 
-// LB5: the largest legal chain length, refused one bit above it, full-length patterns
+// LB5: the largest legal length
 task automatic test_scan_max_length();
   localparam int unsigned HUB = 1;
   int unsigned hubs[$] = '{HUB};
@@ -581,7 +579,7 @@ task automatic test_scan_max_length();
   lbist_wrap_up("scan max length");
 endtask
 
-// LB5: a data commit one bit short, one bit long, and the flag cleared by EXIT and a start
+// LB5: commits of the wrong length
 task automatic test_scan_short_commit();
   localparam int unsigned HUB = 2;
   int unsigned n;
@@ -603,7 +601,7 @@ task automatic test_scan_short_commit();
   scan_check_count(HUB, n + 1, 1'b1, "commit one bit long");
   lbist_op(HUB, LBM_OP_EXIT, LBM_FIELD_STATUS, captured);
   scan_check_count(HUB, n + 1, 1'b0, "after EXIT");
-  // the domain stays in reset after EXIT until its next wake
+  // the domain stays in reset until its next wake
   domain_sleep(HUB);
   domain_boot(HUB);
   scan_start(HUB, "short commit start again");
@@ -616,7 +614,7 @@ task automatic test_scan_short_commit();
   lbist_wrap_up("scan short commit");
 endtask
 
-// data commits outside compressed mode answered BUSY without a sequence step
+// data commits outside compressed mode
 task automatic test_scan_busy_outside();
   localparam int unsigned HUB = 1;
   int unsigned n;
@@ -630,7 +628,7 @@ task automatic test_scan_busy_outside();
   scan_configure(HUB, 20, 40, 2, 1, 1);
   n = scan_bits(HUB);
 
-  // idle: refused, and the same number refused again rather than SEQ_ERR
+  // idle, the same number twice
   scan_load(HUB, SCAN_DATA_BANK, scan_draw(n), n, "busy idle");
   scan_model_busy(HUB);
   commit_cmd(cmd, HUB, lbist_dat_seg(HUB), SCAN_DATA_BANK, 1'b1, n, model_seq_expected(HUB));
@@ -640,7 +638,7 @@ task automatic test_scan_busy_outside();
   check_seq_state(HUB, "after data commits in IDLE");
   if (scan_selects[HUB] != 0) fail("busy idle: a refused data commit reached the segment");
 
-  // compressed mode takes it with the number now expected
+  // taken in compressed mode
   scan_start(HUB, "busy start");
   recorded_before = scan_recorded[HUB];
   scan_commit(HUB, SCAN_DATA_BANK, n, "data commit after START_SCAN");
@@ -650,7 +648,7 @@ task automatic test_scan_busy_outside();
   scan_read_back(HUB, SCAN_DATA_BANK, "busy retry", known);
   scan_pattern(HUB, SCAN_DATA_BANK, n, "busy pattern", known);
 
-  // starts and writes refused in SCAN, which stays
+  // ops refused in SCAN
   lbist_op(HUB, LBM_OP_START_SCAN, LBM_FIELD_STATUS, captured);
   scan_status(HUB, LBM_STATE_SCAN, LBM_RESULT_BUSY, "START_SCAN in SCAN");
   lbist_op(HUB, LBM_OP_START_BIST, LBM_FIELD_STATUS, captured);
@@ -659,7 +657,7 @@ task automatic test_scan_busy_outside();
   scan_status(HUB, LBM_STATE_SCAN, LBM_RESULT_BUSY, "WRITE in SCAN");
   scan_pattern(HUB, SCAN_DATA_BANK, n, "busy pattern after refused ops", known);
 
-  // stopped and idle again
+  // stopped, then idle
   lbist_op(HUB, LBM_OP_STOP, LBM_FIELD_STATUS, captured);
   scan_status(HUB, LBM_STATE_STOPPED, LBM_RESULT_OK, "busy stop");
   scan_load(HUB, SCAN_DATA_BANK, scan_draw(n), n, "busy stopped");
@@ -673,7 +671,7 @@ task automatic test_scan_busy_outside();
   lbist_wrap_up("scan busy outside");
 endtask
 
-// a read under noise: the hub model's answer against the companion's model, then until it arrives
+// read-back under noise
 task automatic scan_noise_read(int unsigned h, int unsigned bank, string what);
   int unsigned n = scan_expect_length[h][bank];
   if (!scan_expect_valid[h][bank]) begin
@@ -698,7 +696,7 @@ task automatic scan_noise_read(int unsigned h, int unsigned bank, string what);
   end
 endtask
 
-// bit flips on every wire; each pattern applied once, its responses equal to the model
+// patterns with bit flips on every wire
 task automatic test_scan_noise(int unsigned seed);
   localparam int unsigned PATTERNS = 4;
   int unsigned hubs[$] = '{1, 2};
@@ -747,7 +745,7 @@ task automatic test_scan_noise(int unsigned seed);
   tester.set_noise(0.0);
   set_all_flips(0.0);
 
-  // credits at rest after one resync interval of clean packets through every hop
+  // credits at rest
   ref_cycles(4096);
   for (int k = 0; k < 16; k++) expect_ping(LAST_HUB);
   ref_cycles(4096);
@@ -769,7 +767,7 @@ task automatic test_scan_noise(int unsigned seed);
   lbist_wrap_up("scan noise");
 endtask
 
-// the companion's outputs toward the domain after a power input fell
+// outputs low after a power fall
 task automatic scan_check_quiet(int unsigned h, string what);
   if (scan_quiet_after[h] < 0)
     fail($sformatf("%s: hub %0d companion outputs not low after the power input fell", what, h));
@@ -781,7 +779,7 @@ task automatic scan_check_quiet(int unsigned h, string what);
                    what, h, scan_quiet_after[h]));
 endtask
 
-// a data commit in flight when power goes; the aborted bank, the state, a new start
+// power off with a data commit in flight
 task automatic scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
   string what = by_wake ? "wake request off" : "power good off";
   int unsigned n;
@@ -796,7 +794,7 @@ task automatic scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
   scan_pattern(h, SCAN_DATA_BANK, n, {what, " pattern 0"}, known);
 
   // The count of a stopped commit depends on when the stop reached each side, so STATUS is not
-  // the read field again before the next start.
+  // read again before the next start.
   lbist_op(h, LBM_OP_NOP, LBM_FIELD_LENGTH, captured);
 
   // The commit in flight, its answer collected after the stop. With zero tester bits G stays 0
@@ -825,7 +823,7 @@ task automatic scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
   scan_check_quiet(h, what);
   if (scan_updates[h] != 1) fail($sformatf("%s: hub %0d data segment updated by the aborted commit", what, h));
 
-  // the domain asleep with power good: the aborted bank, a start refused, a data commit refused
+  // asleep with power good
   if (!by_wake) begin
     if (h == 1) power1.set_wake(1'b0);
     else power2.set_wake(1'b0);
@@ -844,7 +842,7 @@ task automatic scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
   scan_commit(h, SCAN_DATA_BANK, n, {what, " data commit while aborted"});
   sh_drain(what);
 
-  // compressed mode again after the next wake
+  // again after the next wake
   domain_boot(h);
   lbist_op(h, LBM_OP_NOP, LBM_FIELD_LENGTH, captured);
   expect_status(h, captured[CTL_BITS-1:32], LBM_STATE_ABORTED, LBM_RESULT_NO_POWER,
@@ -855,7 +853,7 @@ task automatic scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
   scan_summary(h, what);
 endtask
 
-// G holds the steps of the aborted commit's shifts that the companion took, and a start keeps it
+// G after the abort, kept by START_SCAN
 task automatic scan_check_aborted_inputs(int unsigned h, string what);
   logic [63:0] width_mask = (64'(1) << lbist_chains(h)) - 1;
   logic [63:0] si = lbist_chain_si(h) & width_mask;
@@ -881,7 +879,7 @@ task automatic test_scan_power_off();
   lbist_wrap_up("scan power off");
 endtask
 
-// G after a power abort in mid-commit, kept by the next START_SCAN
+// G after a power abort in mid-commit
 task automatic test_scan_abort_generator();
   mem_setup();
   scan_power_case(1, 1'b0, 1'b0);
@@ -889,7 +887,7 @@ task automatic test_scan_abort_generator();
   lbist_wrap_up("scan abort generator");
 endtask
 
-// patterns on hub 1 while its march boot repairs three instances
+// patterns during the march boot of hub 1
 task automatic test_scan_boot();
   localparam int unsigned HUB = 1;
   int unsigned hubs[$] = '{HUB};
@@ -933,8 +931,7 @@ task automatic test_scan_boot();
   lbist_wrap_up("scan boot");
 endtask
 
-// patterns streamed through both banks: the loads of one pattern go out while the commit before
-// it shifts, and the reads of each pattern follow the commit of the next
+// patterns streamed through both banks
 task automatic scan_stream(int unsigned h, int unsigned count, string what);
   int unsigned n = scan_bits(h);
   int unsigned recorded_before;
@@ -955,7 +952,7 @@ task automatic scan_stream(int unsigned h, int unsigned count, string what);
   sh_drain(what);
 endtask
 
-// cycles per pattern from the first load's START to the last read answer's END
+// cycles per pattern
 task automatic test_scan_cost();
   localparam int unsigned MEASURED = 4;
   localparam int unsigned STREAMED = 8;
@@ -972,7 +969,7 @@ task automatic test_scan_cost();
     scan_start(h, "cost start");
     scan_pattern(h, SCAN_DATA_BANK, scan_bits(h), "cost first pattern", known);
 
-    // one pattern at a time: loads and commit, their answers, then the reads
+    // one at a time
     for (int p = 0; p < MEASURED && !failed; p++) begin
       real cycles;
       ref_cycles(1024);
@@ -991,7 +988,7 @@ task automatic test_scan_cost();
       if (cycles > most) most = cycles;
     end
 
-    // streamed through both banks
+    // streamed
     ref_cycles(1024);
     mon_cmd.arm();
     mon_rsp.arm();
@@ -1008,8 +1005,7 @@ task automatic test_scan_cost();
   lbist_wrap_up("scan cost");
 endtask
 
-// LB3: data commits back to back, the second decided in each of the first cycles after the
-// first one's update pulse
+// LB3: back-to-back data commits
 
 localparam int unsigned LB3_PROBE_SEG = 5;
 localparam int unsigned LB3_FIRST = 1;
@@ -1032,7 +1028,7 @@ task automatic lb3_force_probe(int unsigned h, bit on);
   end
 endtask
 
-// hand a commit that may be refused to the hub model when its segment starts moving
+// model takes it at its select
 function automatic void lb3_arm(int unsigned h, word_t cmd[$]);
   noise_commit[h] = cmd;
   noise_executed[h] = 1'b0;
@@ -1066,8 +1062,7 @@ task automatic lb3_wait_cycle(int unsigned h, longint t);
   end
 endtask
 
-// one probe commit of 8 bits to the plain segment, the forced bit released `release_after`
-// cycles after the START symbol of its packet reached the hub's receive wire
+// one probe commit, released some cycles after its START symbol
 task automatic lb3_probe(int unsigned h, int unsigned release_after, output bit accepted,
                          output longint select_after_start);
   word_t cmd[$];
@@ -1113,7 +1108,7 @@ task automatic lb3_probe(int unsigned h, int unsigned release_after, output bit 
   end
 endtask
 
-// the lag from the decision to the select rise, and from the START symbol to the decision
+// decision lags
 task automatic lb3_calibrate(int unsigned h);
   int unsigned through = 0;
   longint first;
@@ -1126,7 +1121,7 @@ task automatic lb3_calibrate(int unsigned h);
   bit accepted;
   longint after_start;
 
-  // released at once, the commit goes through and bounds the decision from above
+  // released at once
   lb3_probe(h, 0, accepted, first);
   if (!accepted || first <= 0) begin
     fail("lb3: the probe commit released at its START did not go through");
@@ -1165,11 +1160,11 @@ task automatic lb3_calibrate(int unsigned h);
                  select_lag, select_lag, lb3_start_lag_min, lb3_start_lag_max));
 endtask
 
-// outcome of every second commit by the cycle it was decided in, relative to the update pulse
+// outcomes by decision offset
 int unsigned lb3_busy_seen[int];
 int unsigned lb3_ok_seen[int];
 
-// fields of the next trial; WRITE needs compressed mode left, and a start keeps G and the chains
+// fields of the next trial
 task automatic lb3_fields(int unsigned h, int unsigned warmup, int unsigned length);
   logic [CTL_BITS-1:0] captured;
   if (warmup == scan_warmup[h] && length == scan_length[h]) return;
@@ -1181,7 +1176,7 @@ task automatic lb3_fields(int unsigned h, int unsigned warmup, int unsigned leng
   scan_start(h, "lb3 fields");
 endtask
 
-// two patterns in the two banks, their commits back to back on the wire
+// two commits back to back
 task automatic lb3_trial(int unsigned h, int unsigned trial, output int offset, output bit accepted);
   int unsigned n = scan_bits(h);
   int unsigned recorded_before = scan_recorded[h];
@@ -1222,7 +1217,7 @@ task automatic lb3_trial(int unsigned h, int unsigned trial, output int offset, 
   scan_wait_record(h, recorded_before + (accepted ? 2 : 1), what);
   scan_record_on[h] = 1'b0;
 
-  // the decision cycle: exact from the select rise, else from the START symbol on the wire
+  // decision cycle
   if (scan_update_cycles[h].size() == 0 || scan_start_cycles[h].size() < 2) begin
     fail($sformatf("%s: %0d update pulses and %0d START symbols seen", what,
                    scan_update_cycles[h].size(), scan_start_cycles[h].size()));
@@ -1250,7 +1245,7 @@ task automatic lb3_trial(int unsigned h, int unsigned trial, output int offset, 
                  what, n, accepted ? "taken" : "BUSY", accepted ? "" : "about ", offset,
                  window_end));
 
-  // the refused one again, then both banks read back
+  // retry and read-back
   if (!accepted) begin
     recorded_before = scan_recorded[h];
     sh_send({what, " second commit again"}, second);
@@ -1267,7 +1262,7 @@ task automatic test_scan_lb3(int unsigned h);
   localparam int unsigned FIRST_WARMUP = 128;
   localparam int unsigned LENGTH = 700;
   localparam int unsigned ROUNDS = 8;
-  // a resync marker or a wait for credits between the two packets delays the second one
+  // a resync marker or a credit wait delays the second packet
   localparam int DELAYED = 4;
   int nudge[ROUNDS] = '{0, -1, 1, 0, -2, 2, -1, 1};
   int anchor_n = FIRST_WARMUP + LENGTH + LBM_DEPTH;
@@ -1325,7 +1320,7 @@ task automatic test_scan_lb3(int unsigned h);
   lbist_wrap_up("scan lb3");
 endtask
 
-// test selection, one process per test as for the shift tests
+// test selection
 
 string scan_selected = "";
 bit scan_started = 1'b0;
