@@ -1258,15 +1258,26 @@ task automatic lb3_trial(int unsigned h, int unsigned trial, output int offset, 
   if (known == 0) fail($sformatf("%s: the model predicts no response bit", what));
 endtask
 
+// the first pattern's length that should put the second decision at this offset, from the
+// median over the trials that were not delayed
+int lb3_trial_n[$];
+int lb3_trial_offset[$];
+int lb3_tries[int];
+
+function automatic int lb3_aim(int target);
+  int estimate[$];
+  foreach (lb3_trial_n[i]) estimate.push_back(lb3_trial_n[i] + lb3_trial_offset[i] - target);
+  estimate.sort();
+  return estimate[estimate.size()/2];
+endfunction
+
 task automatic test_scan_lb3(int unsigned h);
   localparam int unsigned FIRST_WARMUP = 128;
   localparam int unsigned LENGTH = 700;
-  localparam int unsigned ROUNDS = 8;
+  localparam int unsigned ROUNDS = 5;
   // a resync marker or a credit wait delays the second packet
   localparam int DELAYED = 4;
-  int nudge[ROUNDS] = '{0, -1, 1, 0, -2, 2, -1, 1};
-  int anchor_n = FIRST_WARMUP + LENGTH + LBM_DEPTH;
-  int anchor_offset;
+  int step[5] = '{0, 1, -1, 2, -2};
   int offset;
   bit accepted;
   int unsigned trial = 0;
@@ -1286,25 +1297,36 @@ task automatic test_scan_lb3(int unsigned h);
   scan_start(h, "lb3 start");
   note($sformatf("lb3: the window of a data commit ends %0d cycles after its update pulse",
                  scan_window_end(h)));
-  lb3_trial(h, trial++, anchor_offset, accepted);
+  lb3_trial(h, trial++, offset, accepted);
+  lb3_trial_n.push_back(FIRST_WARMUP + LENGTH + LBM_DEPTH);
+  lb3_trial_offset.push_back(offset);
 
   // The second commit's decision moves one cycle earlier for every bit added to the first
-  // pattern. Each trial that was not delayed becomes the reference for the next one.
+  // pattern. A length already tried for a missing offset gives way to its neighbours.
   for (int round = 0; round < ROUNDS && !failed; round++) begin
     for (int target = LB3_LOW; target <= LB3_HIGH && !failed; target++) begin
       int n;
+      int aim;
       if (round > 0 && (target < int'(LB3_FIRST) || target > int'(LB3_LAST) ||
                         lb3_busy_seen.exists(target) || lb3_ok_seen.exists(target)))
         continue;
-      n = anchor_n + anchor_offset - target + nudge[round];
+      aim = lb3_aim(target);
+      n = aim;
+      foreach (step[i]) begin
+        if (!lb3_tries.exists(aim + step[i])) begin
+          n = aim + step[i];
+          break;
+        end
+      end
       if (n < int'(LENGTH + LBM_DEPTH) || n > int'(LENGTH + LBM_DEPTH) + 255) continue;
+      lb3_tries[n] = 1;
       lb3_fields(h, n - LENGTH - LBM_DEPTH, LENGTH);
       lb3_trial(h, trial++, offset, accepted);
-      if (offset > anchor_offset + anchor_n - n + DELAYED) begin
+      if (offset > lb3_aim(0) - n + DELAYED) begin
         delayed++;
       end else begin
-        anchor_n = n;
-        anchor_offset = offset;
+        lb3_trial_n.push_back(n);
+        lb3_trial_offset.push_back(offset);
       end
     end
   end
