@@ -21,6 +21,13 @@ coverage build of the open one, and ``make coverage`` already runs all 79
 chain tests in the open simulator, from a random initial state, with
 assertions on, and fails on a failed test.
 
+The compressed scan chain tests (``chain_scan_*``) are the exception. With
+``dv/tb/tests_lbist_scan.svh`` in it, the open simulator's build of the chain
+testbench had not finished after an hour, so that file is left out of the
+open simulator's build and its tests are also marked ``except=coverage``.
+They run in the second simulator only. The companion's own testbench covers
+the same features in both simulators and in ``make coverage``.
+
 In the second simulator every chain test starts its three hubs from random
 two-state values (``start=random`` in the list), while the testbench around
 them starts from unknown values. Each entry takes its own start seed, drawn
