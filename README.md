@@ -212,6 +212,7 @@ Flip-flops by unit in the default build (`make synth`):
 | a control-segment update in the first cycle after reset is not tested | the contents of the control shift register after reset are not specified; a capture and a first shift in that cycle are tested |
 | in `chain_scan_lb3_hub2` the hub never decides a data commit 2 cycles after the previous update pulse | the offsets come from packet timing through three hops; hub 1 produced all ten offsets, and `unit_lbist_scan_lb3` places every offset directly |
 | the compressed scan chain tests (`chain_scan_*`) run in the second simulator only and are not in `make coverage` | the open simulator's build of the chain testbench had not finished after an hour with them in it; the companion testbench covers compressed scan in both simulators |
+| `chain_lbist_mask_hi` fails in the open simulator under `make coverage` and is listed in `dv/tests/known_failures.list` | a bit read back from the control segment after the runs with the unknown source differs from the model there (two-state values); it passes in the second simulator under `make test`; the cause is not analysed |
 | the cycles per compressed pattern at 32 chains are measured through two hops | the 32-chain companion sits on hub 1; the three-hop figure is for the 40-chain companion on hub 2 (`chain_scan_cost`) |
 | the companion's sequencer has 59 flip-flops against an estimate of about 45 | the pattern and shift counts that the specification reports take 29; the companion is within its budget of 500 |
 | the staging RAM's platform model ORs the data of overlapping writes and drives X on its read data when not read | the gate-level runs use the project's own model of the macro (`dv/gate/fakeram7_256x32.sv`); the RTL simulation model reads X in the same cases, so a read of stale data shows in simulation |
