@@ -21,6 +21,13 @@ coverage build of the open one, and ``make coverage`` already runs all 79
 chain tests in the open simulator, from a random initial state, with
 assertions on, and fails on a failed test.
 
+The compressed scan chain tests (``chain_scan_*``) are the exception. With
+``dv/tb/tests_lbist_scan.svh`` in it, the open simulator's build of the chain
+testbench had not finished after an hour, so that file is left out of the
+open simulator's build and its tests are also marked ``except=coverage``.
+They run in the second simulator only. The companion's own testbench covers
+the same features in both simulators and in ``make coverage``.
+
 In the second simulator every chain test starts its three hubs from random
 two-state values (``start=random`` in the list), while the testbench around
 them starts from unknown values. Each entry takes its own start seed, drawn
@@ -266,6 +273,18 @@ Testbenches
        bank bits are recomputed from the domain's own chain outputs. The
        control register is checked against values worked out from the
        specification.
+   * - ``tb_lbist``
+     - ``sbr_lbist`` at 1, 32, 40 and 64 chains, with ``sbr_domain`` on its
+       chains
+     - A driver steps both segments as the hub's commit engine does, one
+       step per cycle, and starts a data commit only when the busy bit it
+       samples in the decision cycle is low. The pins are predicted in every
+       cycle from the specification's formulas, and a scoreboard recomputes
+       the chain inputs, the data segment's bit and the MISR from the
+       domain's own chain outputs. The control register is predicted from
+       the specification, and captures, results, signatures, bank bits and
+       loaded cells are also checked against ``sbr_lbist_model_pkg``. The
+       tests are listed below.
    * - ``tb_chain``
      - three ``sbr_top`` hubs (HUB_ID 1, 2, 3)
      - Tester model, wire models, APB master per hub, segment models, SRAM
@@ -373,12 +392,112 @@ Where the specification leaves a choice, the model makes these:
 
 - A data commit without capture leaves G as it is, and its shift count
   starts again from zero.
-- PATTERN_COUNT holds the new count from cycle r of a window.
+- PATTERN_COUNT holds the new count from cycle r + 1 of a window, as the
+  specification says.
 - After STOP in cycle v, the MISR steps of chain shifts up to cycle v still
-  complete, and generator steps already requested are taken.
+  complete. A generator step requested in cycle v itself is not taken, as the
+  specification says.
 - The MISR step of a chain shift in cycle c is seen from cycle c + 2.
 - A fall of the domain's power in test mode drops test mode in the cycle the
   model is told of it, although the companion may take up to 64 cycles.
+
+Logic BIST companion tests
+--------------------------
+
+The companion testbench ``dv/unit/lbist/tb_lbist.sv`` is built once per size,
+with the tops ``tb_lbist_1``, ``tb_lbist_32``, ``tb_lbist_40`` and
+``tb_lbist_64``. Its entries start the companion from random values
+(``start=random module=sbr_lbist``). Every cycle is checked against the
+prediction: ``o_test_mode``, ``o_scan_en``, ``o_clk_en`` and ``o_dat_busy``,
+every output low from the first reset edge, ``o_chain_si`` equal to the
+phase shifter of the generator of the cycle before in test mode and low
+outside it, ``o_dat_tdo`` equal to the compacted chain outputs of two cycles
+before, and ``o_scan_en`` steady in every cycle with ``o_clk_en`` high. At the
+first pulse of every window the domain's cells are compared with the chain
+inputs of the load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - test
+     - checks
+   * - ``unit_lbist_reset_values``
+     - every field after reset, before and after the domain wakes, with
+       MASK_HI absent at 32 chains and below
+   * - ``unit_lbist_fields``
+     - every field at its limits and one past, mask bits of missing chains,
+       and writes to read-only and absent fields, each read back with its
+       result
+   * - ``unit_lbist_ops``
+     - every op in every state, with the op's update placed in a shift group
+       or a window where the state needs it. BUSY ahead of RANGE and LENGTH,
+       NO_POWER ahead of both, no LENGTH check for START_BIST, BAD_OP, and a
+       refused op leaving the running signature alone
+   * - ``unit_lbist_bist_signature``
+     - eight runs covering N 1 to 4, I and R 1, 2, 4 and 8 and S 0 to 7, with
+       every shift, pulse and edge of ``o_scan_en`` at the cycles of the
+       formulas, the status captured in the cycle before DONE or in the first
+       DONE cycle, and the signature and cells against the model
+   * - ``unit_lbist_bist_rates``
+     - one run at each shift rate, all with the same signature
+   * - ``unit_lbist_window``
+     - eight window shapes cycle by cycle, with the state and PATTERN_COUNT
+       captured in cycles a - 1, a, r and r + 1
+   * - ``unit_lbist_mask``
+     - an unknown source that feeds no other cell, in chain 35 (the last
+       chain at 32 chains and below), masked in a run and in compressed scan,
+       its MISR partner masked as well, and a run without masks that folds
+       chains 32 and up
+   * - ``unit_lbist_scan``
+     - warm-up 0, 1, 17, 32, 128, 254 and 255 with chain lengths 1 to 100,
+       four patterns and an unload each, one pattern without capture, a
+       status capture inside every window, and the bank bits and loads
+       against the model
+   * - ``unit_lbist_scan_length``
+     - LENGTH at W + L + D = 4,097 and START_SCAN taken at 4,096, with W 255
+       and 0 and full-length patterns (one chain of 4,092 cells at one chain),
+       then commits one bit short and one bit long with the flag and the
+       STATUS count
+   * - ``unit_lbist_scan_busy``
+     - data commits driven against a high busy bit in IDLE, BIST, DONE and
+       STOPPED and inside a window, each without effect
+   * - ``unit_lbist_scan_lb3``
+     - the next commit decided at each offset 1 to 10 after an update, in
+       three window shapes, refused or run whole
+   * - ``unit_lbist_stop``
+     - STOP on a shift, between shifts and in each part of a window, EXIT in
+       a shift group and a window, and a commit without capture continuing
+       the generator after DONE and after a STOP
+   * - ``unit_lbist_power``
+     - each power input alone falling in every state, the other one in
+       ABORTED, and starts and writes refused while the domain is not awake
+   * - ``unit_lbist_reset_run``
+     - a reset in BIST, WINDOW, DONE, STOPPED and inside a data commit, a
+       control commit whose capture or first shift is in the first cycle
+       after reset, the fields afterwards, the domain held in reset, and a
+       whole run after it
+   * - ``unit_lbist_random_1`` to ``_3``
+     - 200 random actions each: writes of any field and value, starts, STOP,
+       EXIT, NOP and unassigned ops at random cycles, patterns of random
+       length with and without capture, data commits against a high busy bit,
+       a fall of either power input, and resets with a control commit in the
+       first cycle after them
+   * - ``unit_lbist_c1_*``, ``unit_lbist_c32_mask``, ``unit_lbist_c40_*``,
+       ``unit_lbist_c64_*``
+     - the tests of their names at the other sizes
+
+The specification now says that a generator step requested in the update
+cycle of a STOP or EXIT is not taken, and the model follows it. The
+testbench's own prediction still allows both values of the generator until
+the chain inputs show one, prints which, and after the reading without the
+step leaves the model's signature, bank bits and cells unchecked until the
+next START_BIST or reset. The same holds after a power abort, because the
+model drops test mode in the cycle a power fall reaches it while the
+companion may take up to 64 cycles. Making the testbench's prediction strict
+is left open. An update in the first cycle after reset is not
+tested, because the contents of the control shift register after reset are
+not specified.
 
 Link port tests
 ---------------
@@ -683,6 +802,61 @@ Chain tests
    * - ``lbist_run_time``
      - one run of 20 patterns of 32 shifts at rate 2 measured from the
        START_BIST update to DONE and printed beside the specification's T
+   * - ``scan_random``
+     - random compressed patterns on both companions at once (hub 2 through
+       three hops), with random W, N, I and S, a stuck-at cell and two chains
+       masked on hub 1, an unknown source in chain 35 of hub 2 behind its
+       MASK_HI bit and one commit without capture. Every chain load is checked cell by cell and
+       every response read back is compared with the model, and the data
+       updates, the domain's capture edges and PATTERN_COUNT count every
+       commit once. In this and every other ``scan_*`` test the pins of each
+       capture window and the busy bit from the last chain shift to the
+       cycle after the window follow the specified schedule.
+   * - ``scan_max_length``
+     - LB5: START_SCAN refused with L of 4,096 and with W + L + D of 4,097,
+       taken with W 0 and L 4,092, then full-length patterns of 4,096 bits
+       checked against the model
+   * - ``scan_short_commit``
+     - LB5: a data commit one bit short and one bit long, each setting the
+       length error flag with its count in STATUS, the window taken all the
+       same, and the flag cleared by EXIT and by START_SCAN
+   * - ``scan_busy_outside``
+     - data commits in IDLE, STOPPED and after EXIT answered BUSY by the
+       hub without a sequence step (the same number refused twice), the
+       commit taken after START_SCAN, and START_SCAN, START_BIST and WRITE
+       refused with BUSY in SCAN
+   * - ``scan_lb3``, ``scan_lb3_hub2``
+     - LB3 on the companion of hub 1 and of hub 2: two data commits back to
+       back, the second decided in each of the first ten cycles after the
+       first one's update pulse. Every second
+       commit is answered BUSY or runs whole, the busy pin is low in the
+       decision cycle of every commit taken, and both banks read back equal
+       the model. The test prints the offsets it produced.
+   * - ``scan_noise_1``
+     - compressed patterns on both companions with half-bit flips at 1e-4 on
+       every wire and retries. Each pattern is applied exactly once, by the
+       data updates, the capture edges and PATTERN_COUNT, and the responses
+       equal the model.
+   * - ``scan_power_off``
+     - a power-good drop on hub 1 and a power-off request on hub 2 while a
+       data commit shifts. Test mode, scan enable and clock enable fall within
+       64 cycles, the companion reports ABORTED, the hub's commit ends with
+       no update pulse and its bank answers ABORTED, a start is refused while
+       the domain sleeps and a data commit is answered BUSY, and compressed
+       mode works again after the next wake.
+   * - ``scan_abort_generator``
+     - the commit of ``scan_power_off`` with random tester bits. G must hold
+       the steps of every shift of the stopped commit that came with the
+       busy pin low before the cycle in which the abort acts, and START_SCAN keeps it, so the chain inputs in SCAN
+       show it until the next capture pulse. In ``scan_power_off`` the
+       stopped commit carries zero bits, which keep G at 0.
+   * - ``scan_boot``
+     - compressed patterns on hub 1 while its march boot repairs four
+       instances, both results equal to their models
+   * - ``scan_cost``
+     - cycles per compressed pattern at L 256 and W 32 on each companion,
+       from the first START of its loads to the last END of its read
+       answers, one pattern at a time and streamed through both banks
 
 Gate level and equivalence
 --------------------------

@@ -1,0 +1,292 @@
+task automatic stop_config();
+  configure(32'hc0de_0001, 3, 24, 2, 2, 2, 4, 8);
+endtask
+
+task automatic read_results();
+  ctl_commit(LBM_OP_NOP, LBM_FIELD_SIGNATURE, '0);
+  ctl_commit(LBM_OP_NOP, LBM_FIELD_PATTERN_COUNT, '0);
+  ctl_commit(LBM_OP_NOP, LBM_FIELD_STATUS, '0);
+  ctl_commit(LBM_OP_NOP, LBM_FIELD_STATUS, '0);
+endtask
+
+// a fall of test mode holds the domain in reset until its next wake
+task automatic wake_domain();
+  wait_cycles(4);
+  if (!u_domain.held_reset) error("domain not held in reset after test mode fell");
+  set_power(1'b1, 1'b0);
+  set_power(1'b1, 1'b1);
+  if (u_domain.held_reset) error("test: domain still held after a wake");
+endtask
+
+task automatic test_stop();
+  longint offsets[$];
+  start_up(24, 21);
+  stop_config();
+
+  // mid-shift of the first unloading group, on a shift and between shifts
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  offsets = '{
+      run_shifts[34] - run_start,
+      run_shifts[34] + 2 - run_start,
+      run_windows[1] - run_start,
+      run_windows[1] + 1 - run_start,
+      run_windows[1] + 3 - run_start,
+      run_windows[1] + 4 - run_start,
+      window_end(run_windows[1]) - run_start
+  };
+  ctl_op(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0);
+  wake_domain();
+  foreach (offsets[i]) begin
+    longint offset = offsets[i];
+    ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+    note($sformatf(
+         "STOP %0d cycles after the start, in %s",
+         offset,
+         state_name(
+             expect_at(run_start + offset).state
+         )
+         ));
+    op_at(LBM_OP_STOP, LBM_FIELD_SIGNATURE, '0, run_start + offset);
+    wait_cycles(8);
+    read_results();
+    model_check_signature();
+    ctl_op(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0);
+    wake_domain();
+  end
+
+  // compressed mode between patterns: the data segment closes, a new start reopens it
+  ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+  scan_pattern(8 + 24 + DEPTH);
+  model_check_commit();
+  ctl_op(LBM_OP_STOP, LBM_FIELD_STATUS, '0);
+  status();
+  data_commit(8 + 24 + DEPTH);
+  ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+  scan_pattern(8 + 24 + DEPTH);
+  scan_pattern(8 + 24 + DEPTH);
+  model_check_commit();
+  ctl_op(LBM_OP_EXIT, LBM_FIELD_STATUS, '0);
+  wake_domain();
+
+  // EXIT in mid-shift and mid-window drops every output toward the domain
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  op_at(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0, run_shifts[40]);
+  read_results();
+  wake_domain();
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  op_at(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0, run_windows[0] + 4);
+  read_results();
+  wake_domain();
+
+  // a later run from the start is whole
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  wait_until(run_done + 2);
+  read_results();
+  model_check_signature();
+
+  // compressed mode keeps the generator: a commit without capture after DONE and after a
+  // STOP between shifts continues from it
+  ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+  scan_pattern(8 + 24 + DEPTH, 1'b0);
+  status();
+  exit_and_wake();
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  op_at(LBM_OP_STOP, LBM_FIELD_SIGNATURE, '0, run_shifts[40] + 2);
+  wait_cycles(4);
+  ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+  scan_pattern(8 + 24 + DEPTH, 1'b0);
+  scan_pattern(8 + 24 + DEPTH, 1'b0);
+  status();
+  exit_and_wake();
+endtask
+
+// each power input alone falls in each state
+task automatic test_power();
+  int unsigned states[6] = '{
+      LBM_STATE_IDLE,
+      LBM_STATE_BIST,
+      LBM_STATE_WINDOW,
+      LBM_STATE_SCAN,
+      LBM_STATE_DONE,
+      LBM_STATE_STOPPED
+  };
+  longint target;
+  start_up(24, 23);
+  stop_config();
+
+  foreach (states[s]) begin
+    for (int unsigned input_index = 0; input_index < 2; input_index++) begin
+      bit held_before;
+      enter_state(states[s], target);
+      if (target >= 0) wait_until(target);
+      note($sformatf(
+           "%s falls in %s",
+           input_index == 0 ? "i_pwr_good" : "i_wake_req",
+           state_name(
+               expect_at(cycle).state
+           )
+           ));
+      held_before = expect_at(cycle).test_mode;
+      set_power(input_index != 0, input_index == 0);
+      read_results();
+
+      // not awake: starts and writes refused, STOP and EXIT taken
+      ctl_op(LBM_OP_START_BIST, LBM_FIELD_STATUS, '0, LBM_RESULT_NO_POWER);
+      ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0, LBM_RESULT_NO_POWER);
+      ctl_op(LBM_OP_WRITE, LBM_FIELD_PATTERNS, 32'd5, LBM_RESULT_NO_POWER);
+      ctl_op(LBM_OP_STOP, LBM_FIELD_STATUS, '0);
+
+      // the other input falls as well in ABORTED, then both return
+      set_power(1'b0, 1'b0);
+      status();
+      if (held_before && !u_domain.held_reset) error("domain not held in reset after the abort");
+      set_power(1'b1, 1'b1);
+      if (u_domain.held_reset) error("domain still held after the wake");
+      status();
+    end
+  end
+endtask
+
+// reset in mid-run, then a control commit from the first cycle after it
+task automatic reset_at(longint target, bit capture, logic [31:0] patterns);
+  wait_until(target);
+  reset_companion(4, 1'b1, capture, ctl_word(LBM_OP_WRITE, LBM_FIELD_PATTERNS, patterns));
+  if (ctl.field_value[LBM_FIELD_PATTERNS] != patterns) error("test: first write not predicted");
+  status();
+  status();
+endtask
+
+task automatic test_reset_run();
+  longint target;
+  int unsigned ticket;
+  int unsigned cut_before;
+  int unsigned states[4] = '{LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_DONE, LBM_STATE_STOPPED};
+  start_up(24, 25);
+
+  foreach (states[s]) begin
+    stop_config();
+    enter_state(states[s], target);
+    if (target < 0) target = cycle + 10;
+    note($sformatf("reset in %s", state_name(expect_at(target).state)));
+    reset_at(target, s % 2 == 0, 32'd7 + s);
+    if (!u_domain.held_reset) error("domain not held in reset after the reset");
+    for (int unsigned field = 0; field < NUM_FIELDS; field++) ctl_commit(LBM_OP_NOP, field, '0);
+    wake_domain();
+  end
+
+  // in compressed mode, in the middle of a data commit's shifts
+  stop_config();
+  ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+  scan_pattern(8 + 24 + DEPTH);
+  cut_before = commits_cut;
+  model_plan_off = 1'b1;
+  ticket = commit_push(1'b1, 1'b1, 8 + 24 + DEPTH, '0, cycle + 4);
+  reset_at(cycle + 20, 1'b1, 32'd11);
+  commit_wait(ticket);
+  model_plan_off = 1'b0;
+  if (commits_cut != cut_before + 1) error("test: data commit not cut by the reset");
+  wake_domain();
+
+  // from idle, a commit whose first shift is in the first cycle after reset
+  reset_at(cycle + 5, 1'b0, 32'd12);
+
+  // a whole run afterwards
+  stop_config();
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  wait_until(run_done + 2);
+  read_results();
+  model_check_signature();
+endtask
+
+// random ops, data commits, power falls and resets at random cycles, all predicted
+task automatic random_write();
+  int unsigned field = $urandom_range(NUM_FIELDS - 1);
+  logic [31:0] value = $urandom;
+  case ($urandom_range(
+      5
+  ))
+    0: value = 0;
+    1: value = $urandom_range(8);
+    2: value = 32'd1 << $urandom_range(31);
+    3: value = (field == LBM_FIELD_LENGTH) ? 4_096 : 65_535;
+    default: ;
+  endcase
+  if (field == LBM_FIELD_LENGTH && value > 48 && value != 4_096) value = 1 + value % 48;
+  if (field == LBM_FIELD_PATTERNS && value > 6 && value != 65_535) value = 1 + value % 6;
+  ctl_op(LBM_OP_WRITE, field, value, random_result(field, value));
+endtask
+
+function automatic int unsigned random_result(int unsigned field, logic [31:0] value);
+  int unsigned state = expect_at(cycle + CTL_BITS + 3).state;
+  if (state inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN}) return LBM_RESULT_BUSY;
+  if (!awake_in) return LBM_RESULT_NO_POWER;
+  return ctl.legal(field, value) ? LBM_RESULT_OK : LBM_RESULT_RANGE;
+endfunction
+
+// a run or a compressed pattern of a few hundred cycles at most
+task automatic random_sizes();
+  if (ctl.field_value[LBM_FIELD_LENGTH] > 48) write_field(LBM_FIELD_LENGTH, 1 + $urandom_range(47));
+  if (ctl.field_value[LBM_FIELD_PATTERNS] > 6)
+    write_field(LBM_FIELD_PATTERNS, 1 + $urandom_range(5));
+endtask
+
+task automatic random_action();
+  int unsigned pick = $urandom_range(99);
+  int unsigned state = expect_at(cycle).state;
+  int unsigned bits = ctl.warmup() + ctl.length() + DEPTH;
+  if (trace) note($sformatf("action %0d in %s", pick, state_name(state)));
+  if (pick < 18) begin
+    if (state inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN})
+      ctl_commit(LBM_OP_WRITE, $urandom_range(NUM_FIELDS - 1), $urandom);
+    else random_write();
+  end else if (pick < 26) begin
+    if (awake_in && !(state inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN}))
+      random_sizes();
+    ctl_commit(LBM_OP_START_BIST, $urandom_range(NUM_FIELDS - 1), '0);
+  end else if (pick < 34) begin
+    if (awake_in && !(state inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN}))
+      random_sizes();
+    ctl_commit(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+  end else if (pick < 56) begin
+    if (state == LBM_STATE_SCAN || state == LBM_STATE_WINDOW && steady.state == LBM_STATE_SCAN) begin
+      case ($urandom_range(
+          5
+      ))
+        0: bits = bits - 1;
+        1: bits = bits + 1;
+        2: bits = 1 + $urandom_range(bits);
+        default: ;
+      endcase
+      if (bits > COMMIT_BITS) bits = COMMIT_BITS;
+      scan_pattern(bits, $urandom_range(4) != 0);
+    end else if (!(state inside {LBM_STATE_WINDOW, LBM_STATE_SCAN}) &&
+                 steady.state != LBM_STATE_SCAN) begin
+      data_commit(1 + $urandom_range(60), $urandom_range(1));
+    end
+  end else if (pick < 64) begin
+    ctl_commit(LBM_OP_STOP, $urandom_range(NUM_FIELDS - 1), '0);
+  end else if (pick < 69) begin
+    ctl_commit(LBM_OP_EXIT, $urandom_range(NUM_FIELDS - 1), '0);
+  end else if (pick < 78) begin
+    ctl_commit($urandom_range(1) ? LBM_OP_NOP : 6 + $urandom_range(1), $urandom_range(NUM_FIELDS - 1
+               ), $urandom);
+  end else if (pick < 84) begin
+    if ($urandom_range(1)) set_power(1'b0, 1'b1);
+    else set_power(1'b1, 1'b0);
+    wait_cycles($urandom_range(100));
+    set_power(1'b1, 1'b1);
+  end else if (pick < 88) begin
+    wait_cycles($urandom_range(200));
+    reset_companion(1 + $urandom_range(4), $urandom_range(1), $urandom_range(1), ctl_word(
+                    LBM_OP_WRITE, LBM_FIELD_SEED, $urandom | 1));
+  end else begin
+    wait_cycles($urandom_range(300));
+  end
+endtask
+
+task automatic test_random();
+  start_up(40, $urandom);
+  configure($urandom | 1, 2, 24, 2, 1, 1, 1, 8);
+  for (int unsigned n = 0; n < 200; n++) random_action();
+  exit_and_wake();
+endtask
