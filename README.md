@@ -116,7 +116,7 @@ SymbiYosys and the tools listed in `tools/README.rst`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the three shipped hub builds and on the logic BIST companion at 32, 40, 1 and 64 chains |
 | `make elab` | structural check of the default build and of the companion's four builds: no latch, loop, undriven or multiply driven net |
-| `make test` | the 181 entries of `dv/tests/cases/regression.list` in 263 runs: unit, link port and checker tests under both simulators, the 81 chain tests under the second simulator from a random start of the hubs, and 18 of them again from unknown values (see `doc/verification.rst`) |
+| `make test` | the 251 entries of `dv/tests/cases/regression.list` in 378 runs: unit, companion, link port and checker tests under both simulators, and the 124 chain tests under the second simulator from a random start of the hubs and companions, some of them again from unknown values (see `doc/verification.rst`) |
 | `make synth` | synthesis of the default build at the slow ASAP7 corner, 2,083 ps |
 | `make synth-lbist` | synthesis of the logic BIST companion at 32 chains, with the same corner and clock |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test |
@@ -146,14 +146,15 @@ Figures of this release, each from the make target named.
 | boot of hub 1 (8 x 2,048 x 32) from `i_wake_req` rising to `o_mem_ready` rising | 174,032 cycles or fewer | 84,143 with no fault, 131,472 with mixed faults, 158,042 with seven repairs, 168,282 with eight | `make test` (`chain_mem_boot_clean`, `chain_mem_boot_three`, `chain_mem_boot_seven`, `chain_mem_boot_all8`) |
 | segment pins quiet after a power-off request or a watchdog expiry in mid-commit | within 64 cycles | 5 cycles after power-off, 3 after the expiry | `make test` (`chain_shift_dr5`, `chain_mem_watchdog_commit`) |
 | REG_READ latency from the first START bit to the last END bit | none set | 1,578 cycles through one hop, 2,232 through two, 3,002 through three | `make test` (`chain_latency`) |
-| line and branch coverage of `rtl/`, six exclusions with reasons | 90% or more | 1,414 of 1,414 lines (100.0%), 727 of 730 branches (99.6%) | `make coverage` |
+| line and branch coverage of `rtl/`, hub and companion, six exclusions with reasons | 90% or more | 1,713 of 1,713 lines (100.0%), 884 of 886 branches (99.8%); the compressed scan chain tests are not in this run | `make coverage` |
 | formal proofs | pass | 11 jobs pass, all full proofs, among them the credit counter by k-induction and the CRC rule on the receive path, the send path and the command engine | `make formal` |
-| mutants killed | all, at most two waived | 51 rows: 50 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
+| mutants killed | all, at most two waived | 62 rows (11 of them in the companion): 61 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
 
-`make test` makes 263 runs: the 82 unit, link port and checker tests under
-both simulators, the 81 chain tests under the second one with the hubs started
-from random values, and the bring-up and 17 hub reset tests there again from
-unknown values. A full `.ci/run` took 35 minutes on eight cores.
+`make test` makes 378 runs: the 127 unit, companion, link port and checker
+tests under both simulators, and the 124 chain tests under the second one with
+the hubs and companions started from random values, the bring-up and the hub
+reset tests there again from unknown values. A full `.ci/run` took 40 minutes
+on eight cores.
 
 Layout of the default build at 2,083 ps (`make pnr`, with the WC and BC
 corners of the stock ASAP7 platform):
@@ -205,14 +206,13 @@ Flip-flops by unit in the default build (`make synth`):
 | the layout check finds nets with no wire at all, but no open inside a partly routed net | the router reports rule violations only, and no separate open check is run |
 | gate-level runs use no delays: the kit's cell models run with their specify blocks off, and the netlist's outputs reach the testbench 50 ps after the clock | they check function and reset behaviour, not timing, which `make pnr` checks by static analysis |
 | hub 0 boots in 10,330 cycles in `chain_mem_boot_three`, above the 10,064 that the hub 1 bound would give when scaled to its two small instances | the specification sets a bound for hub 1 only, so the figure is printed and not checked |
-| the logic BIST companion has no coverage run, formal proofs, layout, routed-netlist equivalence or gate-level run yet, and `.ci/run` does not cover it beyond lint, elab, test and mutants | they are the next step of the companion's closure; `make coverage` takes `rtl/` as before and so counts the companion's lines without its cover points |
+| the logic BIST companion has no cover points, formal proofs, layout, routed-netlist equivalence or gate-level run yet | they are the next step of the companion's closure; `make coverage` counts its lines and branches with the rest of `rtl/` |
 | the hub's layout figures above are those of release 1.0, before the segment busy input; `make pnr` was not run on the changed RTL | the synthesis slack fell from +258.8 ps to +68.7 ps (+11.1 ps with the layout estimate) on a path that does not pass the new logic (`make synth`) |
 | `make synth-lbist` reads the hub's constraints, with their 600 ps input delay on the segment controls | the companion has no constraint file of its own yet, and the hub drives its segment controls from state decodes, not from flip-flops |
 | the companion testbench's own prediction allows a generator step in the cycle of a STOP or EXIT, and the model's data checks pause after a STOP, EXIT or power abort until the next start | the specification now forbids the step and the model follows it, but the testbench's tolerance was kept; the model drops test mode when it is told of a power fall, while the companion may take up to 64 cycles |
 | a control-segment update in the first cycle after reset is not tested | the contents of the control shift register after reset are not specified; a capture and a first shift in that cycle are tested |
 | in `chain_scan_lb3_hub2` the hub never decides a data commit 2 cycles after the previous update pulse | the offsets come from packet timing through three hops; hub 1 produced all ten offsets, and `unit_lbist_scan_lb3` places every offset directly |
 | the compressed scan chain tests (`chain_scan_*`) run in the second simulator only and are not in `make coverage` | the open simulator's build of the chain testbench had not finished after an hour with them in it; the companion testbench covers compressed scan in both simulators |
-| `chain_lbist_mask_hi` fails in the open simulator under `make coverage` and is listed in `dv/tests/known_failures.list` | a bit read back from the control segment after the runs with the unknown source differs from the model there (two-state values); it passes in the second simulator under `make test`; the cause is not analysed |
 | the cycles per compressed pattern at 32 chains are measured through two hops | the 32-chain companion sits on hub 1; the three-hop figure is for the 40-chain companion on hub 2 (`chain_scan_cost`) |
 | the companion's sequencer has 59 flip-flops against an estimate of about 45 | the pattern and shift counts that the specification reports take 29; the companion is within its budget of 500 |
 | the staging RAM's platform model ORs the data of overlapping writes and drives X on its read data when not read | the gate-level runs use the project's own model of the macro (`dv/gate/fakeram7_256x32.sv`); the RTL simulation model reads X in the same cases, so a read of stale data shows in simulation |
