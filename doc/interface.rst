@@ -1547,10 +1547,10 @@ G is not cleared. Its warm-up and shift count start at its first shift.
 Data segment busy
 ~~~~~~~~~~~~~~~~~
 
-``o_dat_busy`` is high in every state other than SCAN, except in reset and
-the first cycle after it, and in SCAN from the
-cycle after a data commit's update pulse (u + 1) through the last cycle of its
-capture window (r). The hub decides a commit no earlier than the cycle after
+``o_dat_busy`` is high from the first rising edge with ``i_rst_n`` low, through
+reset and in every state other than SCAN, and in SCAN from the cycle after a
+data commit's update pulse (u + 1) through the last cycle of its capture
+window (r). It falls in cycle v + 1 of a START_SCAN. The hub decides a commit no earlier than the cycle after
 the previous commit's update pulse, so a data commit can never shift the
 chains during a window or outside compressed mode. The companion ignores the
 data segment's controls while ``o_dat_busy`` is high. The hub runs one commit
@@ -1572,15 +1572,35 @@ nor a data shift in it is taken.
 
 When the domain is not awake while ``o_test_mode`` is high, whatever the state,
 the companion takes the same stop as EXIT and enters ABORTED. An EXIT in the
-same cycle as an abort wins, and the state is IDLE. Every output
-toward the domain is low within 64 cycles of either power input falling at
-its synchronizer input. SIGNATURE and PATTERN_COUNT hold their values. A
-start is refused while the domain is not awake, so a fall of a power input
-in IDLE changes nothing.
+same cycle as an abort wins, and the state is IDLE. SIGNATURE and
+PATTERN_COUNT hold their values. A start is refused while the domain is not
+awake, so a fall of a power input in IDLE changes nothing.
 
-Reset drives every output low, including ``o_dat_busy`` and both segment
-outputs, clears the state to IDLE, the result to NONE, G, M and
-PATTERN_COUNT to 0, and returns the configuration to its reset values. The
-hub shares the reset, so it cannot start a commit to the data segment while
-``o_dat_busy`` is low in reset. A control-segment capture, shift or update in
-the first cycle after reset is taken.
+Each power input passes two synchronizer stages. Let edge k be the first
+rising edge of ``i_clk`` that samples a fallen ``i_pwr_good`` or
+``i_wake_req`` into the first stage. The second stage takes it at edge k + 1,
+so the domain is not awake in cycle a, the cycle that begins at edge k + 1,
+and the abort acts in cycle a as an op acts in cycle v: no chain shift is
+taken and G takes no step in cycle a, and ``o_test_mode``, ``o_scan_en``,
+``o_clk_en`` and ``o_chain_si`` are low and the state is ABORTED from cycle
+a + 1, which begins at edge k + 2. A fall within the setup time of edge k may
+be sampled at edge k + 1 instead, which moves cycle a one cycle later. Every
+output toward the domain is therefore low at most four edges after the fall,
+well within the 64 cycles that the domain may assume. Testbenches change the
+power inputs away from clock edges, so edge k is the first rising edge after
+the fall.
+
+Reset drives every output low except ``o_dat_busy``, which is high, from the
+first rising edge with ``i_rst_n`` low. It clears the state to IDLE, the
+result to NONE, G, M and PATTERN_COUNT to 0, the control shift register and
+the length error flag to 0, makes SEED the read field, and returns the
+configuration to its reset values. The data segment therefore refuses a
+commit while the logic behind it is in reset and until compressed mode is
+entered.
+
+A control-segment capture, shift or update in the first cycle after reset is
+taken. An update in that cycle acts on the cleared shift register, which holds
+NOP with field SEED, so it changes nothing and leaves SEED the read field. A
+capture in that cycle loads state IDLE, result NONE, a clear length error
+flag and the reset value of SEED. A shift in that cycle is the first shift of
+a commit, so a WRITE whose first shift falls there is taken at its update.

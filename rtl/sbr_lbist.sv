@@ -160,11 +160,14 @@ module sbr_lbist
     else $fatal(1, "NUM_CHAINS must be 1 to %0d", MAX_CHAINS);
   end
 
-  // every output is low in the cycle after reset
+  // every output but the data segment's busy is low in the cycle after a reset edge
   assert_reset_quiet :
   assert property (@(posedge i_clk) !i_rst_n |=>
-    !o_ctl_tdo && !o_dat_tdo && !o_dat_busy && !o_test_mode && !o_scan_en && !o_clk_en
+    !o_ctl_tdo && !o_dat_tdo && o_dat_busy && !o_test_mode && !o_scan_en && !o_clk_en
       && o_chain_si == '0);
+
+  assert_busy_outside_scan :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_dat_busy |-> o_test_mode && o_scan_en);
 
   assert_chain_si_in_test :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_test_mode |-> o_chain_si == '0);

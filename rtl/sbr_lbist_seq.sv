@@ -269,7 +269,7 @@ module sbr_lbist_seq
       test_mode_r <= 1'b0;
       scan_en_r   <= 1'b0;
       clk_en_r    <= 1'b0;
-      dat_busy_r  <= 1'b0;
+      dat_busy_r  <= 1'b1;
     end else begin
       state_r     <= state_nxt;
       phase_r     <= phase_nxt;
@@ -449,9 +449,7 @@ module sbr_lbist_seq
 
   // data segment busy
   a_busy_outside_scan :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_dat_busy && $past(
-      i_rst_n
-  ) |-> state_r == STATE_SCAN);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_dat_busy |-> state_r == STATE_SCAN);
 
   a_busy_after_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dat_update |=> o_dat_busy);
