@@ -606,7 +606,7 @@ package sbr_lbist_model_pkg;
       test_mode = 0;
       scan_en = 0;
       clk_en = 0;
-      dat_busy = 0;
+      dat_busy = 1;
       chain_si = '0;
       dat_tdo = 0;
       dat_tdo_unknown = 0;
