@@ -1128,6 +1128,38 @@ Every output is driven by a flip-flop. Every chain output is sampled by a
 flip-flop before compaction. The hub's ``i_seg_busy`` bit of the control
 segment is tied low.
 
+A segment signal between the hub and the companion must settle within one
+clock period less the clock uncertainty of 50 ps (2,033 ps at 480 MHz). The
+period is split between the driving and the receiving side as given below.
+The constraints of each side take the other side's share as the delay outside
+the block, and the hub applies the same figures to all of its segment pins.
+No segment signal may change earlier than 50 ps after the rising clock edge,
+which both sides take as the minimum delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 20 20
+
+   * - signals
+     - driven by
+     - driving side
+     - receiving side
+   * - ``o_seg_sel`` bits, ``o_seg_capture``, ``o_seg_shift``,
+       ``o_seg_update``, ``o_seg_tdi`` of the hub
+     - hub
+     - 900 ps
+     - 1,133 ps
+   * - ``o_ctl_tdo``, ``o_dat_tdo``, ``o_dat_busy``
+     - companion
+     - 700 ps
+     - 1,333 ps
+
+The hub decodes its segment controls from its state, and the companion
+decodes them again before its control register, so both sides of the first
+row hold logic. The companion's segment outputs come from flip-flops, and the
+hub's share of the second row covers its busy check and the staging RAM's
+data input.
+
 Domain side
 ~~~~~~~~~~~
 
