@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Reads the OpenROAD flow's reports of one layout, prints its figures and
-fails on a timing, routing or constraint miss, or on a report it can't read."""
+"""Reads the OpenROAD flow's reports of one or more layouts, prints their
+figures and fails on a timing, routing or constraint miss, or on a report it
+can't read."""
 
 import argparse
 import json
@@ -40,6 +41,55 @@ def clock_period(sdc_text):
     return float(periods[0])
 
 
+def netlist_ports(verilog_text, design):
+    """Port bits of the design's module in the final netlist."""
+    module = re.search(rf"^module\s+{re.escape(design)}\b(.*?)^endmodule", verilog_text, re.M | re.S)
+    if not module:
+        raise ReportError(f"no module {design} in the final netlist")
+    ports = {}
+    for direction, msb, lsb, names in re.findall(
+        r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s*)?([^;]+);", module.group(1), re.M
+    ):
+        for name in (word.strip() for word in names.split(",")):
+            if msb:
+                low, high = sorted((int(msb), int(lsb)))
+                for bit in range(low, high + 1):
+                    ports[f"{name}[{bit}]"] = direction
+            else:
+                ports[name] = direction
+    if not ports:
+        raise ReportError(f"module {design} in the final netlist has no ports")
+    return ports
+
+
+def port_delay_gaps(sdc_text, ports):
+    """Ports that lack a minimum or a maximum delay in the final SDC. Clock
+    inputs need none."""
+    clock_ports = set()
+    for braced, plain in re.findall(r"^create_clock\b.*\[get_ports\s+(?:\{([^}]*)\}|([^\s\]]+))\]", sdc_text, re.M):
+        clock_ports.update((braced or plain).split())
+    delays = {}
+    for line in sdc_text.splitlines():
+        match = re.match(r"^set_(input|output)_delay\b(.*)\[get_ports\s+(?:\{([^}]*)\}|([^\s\]]+))\]\s*$", line)
+        if not match:
+            if line.startswith(("set_input_delay", "set_output_delay")):
+                raise ReportError(f"final SDC: unparsed line {line!r}")
+            continue
+        kind, options, braced, plain = match.groups()
+        names = braced or plain
+        bounds = {"min", "max"} & set(re.findall(r"-(min|max)\b", options)) or {"min", "max"}
+        for name in names.split():
+            delays.setdefault(name, {"input": set(), "output": set()})[kind] |= bounds
+    gaps = []
+    for name, direction in sorted(ports.items()):
+        if name in clock_ports:
+            continue
+        missing = {"min", "max"} - delays.get(name, {}).get(direction, set())
+        if missing:
+            gaps.append(f"{name} ({direction}, no {' or '.join(sorted(missing))})")
+    return gaps
+
+
 def split_sections(text):
     sections = {}
     name = None
@@ -75,18 +125,11 @@ def drc_count(text):
     return len(re.findall(r"^\s*violation type:", text, re.M))
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("work", type=Path, help="the flow's WORK_HOME")
-    parser.add_argument("design", nargs="?", default="sbr_top")
-    parser.add_argument("--platform", default="asap7")
-    parser.add_argument("--variant", default="base")
-    args = parser.parse_args()
-
-    subdir = Path(args.platform) / args.design / args.variant
-    logs = args.work / "logs" / subdir
-    reports = args.work / "reports" / subdir
-    results = args.work / "results" / subdir
+def check_design(work, design, platform, variant):
+    subdir = Path(platform) / design / variant
+    logs = work / "logs" / subdir
+    reports = work / "reports" / subdir
+    results = work / "results" / subdir
 
     figures = []
     misses = []
@@ -96,8 +139,14 @@ def main():
         if not ok:
             misses.append(name)
 
+    def show():
+        print(f"== {design}")
+        for name, value in figures:
+            print(f"{name:32s}{value}")
+
     try:
-        period = clock_period(read_text(results / "6_final.sdc"))
+        final_sdc = read_text(results / "6_final.sdc")
+        period = clock_period(final_sdc)
         figure("clock period", f"{period:g} ps", period == CLOCK_PERIOD_PS)
 
         finish = read_metrics(
@@ -144,24 +193,45 @@ def main():
         figure("unrouted nets", f"{counts['unrouted nets']} of {counts['signal nets']}",
                counts["unrouted nets"] == 0)
 
+        ports = netlist_ports(read_text(results / "6_final.v"), design)
+        gaps = port_delay_gaps(final_sdc, ports)
+        figure("ports without min or max delay", f"{len(gaps)} of {len(ports)}", not gaps)
+        for gap in gaps:
+            print(f"{design} port without delay: {gap}")
+
         section(checks, "end check_setup")
         gaps = [line for line in section(checks, "check_setup") if line.strip()]
         figure("constraint gaps", f"{len(gaps)}", not gaps)
         for line in gaps:
-            print(f"check_setup: {line}")
+            print(f"{design} check_setup: {line}")
     except ReportError as error:
-        for name, value in figures:
-            print(f"{name:24s}{value}")
-        print(f"layout check: {error}")
-        return 1
+        show()
+        print(f"layout check {design}: {error}")
+        return False
 
-    for name, value in figures:
-        print(f"{name:24s}{value}")
+    show()
     if misses:
-        print(f"layout check: missed {', '.join(misses)}")
-        return 1
-    print("layout check: passed")
-    return 0
+        print(f"layout check {design}: missed {', '.join(misses)}")
+        return False
+    print(f"layout check {design}: passed")
+    return True
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("layouts", nargs="+", metavar="WORK DESIGN",
+                        help="pairs of the flow's WORK_HOME and the design name")
+    parser.add_argument("--platform", default="asap7")
+    parser.add_argument("--variant", default="base")
+    args = parser.parse_args()
+    if len(args.layouts) % 2:
+        parser.error("give a design name after each WORK_HOME")
+
+    passed = True
+    for index in range(0, len(args.layouts), 2):
+        work, design = Path(args.layouts[index]), args.layouts[index + 1]
+        passed = check_design(work, design, args.platform, args.variant) and passed
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":
