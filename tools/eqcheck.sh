@@ -1,9 +1,12 @@
 #!/usr/bin/env bash
-# equivalence driver: eqcheck.sh NETLIST STAGES [DIR]; proves NETLIST equal to the default build of rtl/sbr_top.f
+# equivalence driver: eqcheck.sh NETLIST STAGES [DIR]; proves NETLIST equal to the default build of EQ_TOP
+# (sbr_top unless given) from EQ_FILELIST (rtl/sbr_top.f unless given)
 set -euo pipefail
 netlist=${1:?usage: $0 NETLIST STAGES [DIR]}
 stages=${2:?usage: $0 NETLIST STAGES [DIR]}
 dir=${3:-build/eq}
+top=${EQ_TOP:-sbr_top}
+filelist=${EQ_FILELIST:-rtl/sbr_top.f}
 
 for input in "$netlist" "$stages"; do
   if [ ! -e "$input" ]; then
@@ -39,8 +42,8 @@ lib_args=()
 for lib in "${libs[@]}"; do
   lib_args+=(--lib "$lib")
 done
-${GATESYN:-gatesyn} ref --top sbr_top "${lib_args[@]}" -o "$dir/in/ref.v" --findings "$dir/in/findings.txt" \
-  -f rtl/sbr_top.f > "$dir/ref.log" 2>&1 || {
+${GATESYN:-gatesyn} ref --top "$top" "${lib_args[@]}" -o "$dir/in/ref.v" --findings "$dir/in/findings.txt" \
+  -f "$filelist" > "$dir/ref.log" 2>&1 || {
   tail -n 20 "$dir/ref.log"
   echo "eqcheck: no reference, see $dir/ref.log"
   exit 1
@@ -58,8 +61,8 @@ job="$dir/job.yaml"
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
   echo "  - ['in/net.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: 'sbr_top'"
-  echo "verilog_design2_top: 'sbr_top'"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
   printf "liberty_files: [%s]\n" "$(printf "'%s', " "${libs[@]}" | sed 's/, $//')"
   echo "mode: replace"
   echo "golden_x: free"

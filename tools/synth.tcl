@@ -1,5 +1,6 @@
 # gatesyn script: gatesyn tools/synth.tcl TOP OUT_DIR [NAME=VALUE ..]
-# reads rtl/sbr_top.f (or SYNTH_FILELIST), syn/sbr_top.sdc and syn/sbr_top_synth.sdc from the current folder
+# reads rtl/sbr_top.f (or SYNTH_FILELIST), and syn/sbr_top.sdc with syn/sbr_top_synth.sdc (or the files of
+# SYNTH_SDC in their order) from the current folder
 
 if {[llength $argv] < 2} {
   puts stderr "usage: gatesyn tools/synth.tcl TOP OUT_DIR \[NAME=VALUE ..\]"
@@ -61,8 +62,13 @@ foreach param $params {
   lappend read_args -parameter $param
 }
 read_rtl {*}$read_args {*}$sources
-read_sdc syn/sbr_top.sdc
-read_sdc syn/sbr_top_synth.sdc
+set sdc_files {syn/sbr_top.sdc syn/sbr_top_synth.sdc}
+if {[info exists env(SYNTH_SDC)] && [string trim $env(SYNTH_SDC)] ne ""} {
+  set sdc_files [string trim $env(SYNTH_SDC)]
+}
+foreach path $sdc_files {
+  read_sdc $path
+}
 
 # inner stages for the equivalence check of the routed netlist
 set synth_args [list -removed [file join $out_dir removed.txt]]
@@ -141,6 +147,41 @@ foreach line [split [read_text [file join $out_dir removed.txt]] "\n"] {
   }
 }
 
+# worst setup slack from each input and to each output, by port name
+array set port_groups {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  set name [get_full_name $port]
+  regsub {\[[0-9]+\]$} $name {} group
+  lappend port_groups($group) $name
+}
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set port_lines {}
+foreach group [lsort [array names port_groups]] {
+  if {$group in $clock_ports} {
+    continue
+  }
+  set ports [get_ports $port_groups($group)]
+  set port_file [file join $out_dir port_end.txt]
+  if {[string match i_* $group]} {
+    report_checks -from $ports -path_count 1 -format end > $port_file
+  } else {
+    report_checks -to $ports -path_count 1 -format end > $port_file
+  }
+  set text [read_text $port_file]
+  set slack untimed
+  regexp {slack (-?[0-9.]+)} $text -> slack
+  if {$slack ne "untimed"} {
+    set slack [format "%.1f ps" $slack]
+  }
+  lappend port_lines [format "  %-30s %s" $group $slack]
+}
+file delete [file join $out_dir port_end.txt]
+
 set report [open [file join $out_dir report.txt] w]
 puts $report "top                 $top"
 puts $report "parameters          [expr {[llength $params] ? [join $params { }] : {default}}]"
@@ -157,13 +198,21 @@ puts $report "estimated slack     $estimate_slack ps (layout estimate, clock tre
 puts $report "worst path start    $worst_start"
 puts $report "worst path end      $worst_end"
 puts $report [format "negative endpoints  %d (TNS %.1f ps)" $failing [total_negative_slack -max]]
-puts $report "reset paths         untimed until placement (syn/sbr_top_synth.sdc)"
+puts $report "constraints         [join $sdc_files { }]"
+if {[llength $sdc_files] > 1} {
+  puts $report "reset paths         untimed until placement ([lindex $sdc_files end])"
+}
 puts $report ""
 puts $report "flip-flops by instance"
 foreach instance [lsort [array names instance_flops]] {
   set depth [llength [split $instance .]]
   set label "[string repeat {  } $depth][lindex [split $instance .] end]"
   puts $report [format "%-32s %5d" $label $instance_flops($instance)]
+}
+puts $report ""
+puts $report "worst setup slack by port"
+foreach line $port_lines {
+  puts $report $line
 }
 puts $report ""
 puts $report "register bits without a flop"
