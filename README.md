@@ -101,7 +101,7 @@ Logic BIST companion (`sbr_lbist`, 1 to 64 chains):
 | `rtl/` | RTL, one module per file, the file lists `sbr_top.f` and `sbr_lbist.f`, and in `rtl/gen/` the script that writes the phase shifter table into `sbr_lbist_pkg.sv` and `doc/lbist_taps.rst` |
 | `dv/` | testbenches, bus-functional models, reference model, protocol models, mutant table |
 | `doc/` | specification, design review, protocol model notes |
-| `syn/` | timing constraints, layout settings (`config.mk`) and the layout report check |
+| `syn/` | timing constraints of the hub and the companion, their layout settings (`config.mk`, `config_lbist.mk`) and the layout report check |
 | `sw/` | register header |
 | `tools/` | everything that drives the synthesis, simulation and equivalence tools; see `tools/README.rst` |
 
@@ -117,12 +117,11 @@ SymbiYosys and the tools listed in `tools/README.rst`.
 | `make lint` | Verilator `-Wall` and slang on the three shipped hub builds and on the logic BIST companion at 32, 40, 1 and 64 chains |
 | `make elab` | structural check of the default build and of the companion's four builds: no latch, loop, undriven or multiply driven net |
 | `make test` | the 251 entries of `dv/tests/cases/regression.list` in 378 runs: unit, companion, link port and checker tests under both simulators, and the 124 chain tests under the second simulator from a random start of the hubs and companions, some of them again from unknown values (see `doc/verification.rst`) |
-| `make synth` | synthesis of the default build at the slow ASAP7 corner, 2,083 ps |
-| `make synth-lbist` | synthesis of the logic BIST companion at 32 chains, with the same corner and clock |
+| `make synth` | synthesis at the slow ASAP7 corner, 2,083 ps, of the default build (`make synth-top`) and of the logic BIST companion at 32 chains with its own constraints (`make synth-lbist`) |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test |
 | `make coverage` | line and branch coverage of `rtl/` over the regression in the open simulator (every chain test, from a random start), and the cover points of the test plan |
 | `make formal` | the SymbiYosys proofs of `dv/formal` |
-| `make pnr` | layout of the default build in ASAP7 at both corners, the layout report check, equivalence of the routed netlist with the RTL, and the gate-level tests of `dv/tests/cases/gate.list` (outside CI) |
+| `make pnr` | layout of the default build and of the companion at 32 chains in ASAP7 at both corners, the layout report check of both, equivalence of each routed netlist with its RTL, and the gate-level tests of `dv/tests/cases/gate.list` (outside CI) |
 | `make model` | the Murphi models of `dv/murphi` (outside CI, needs the Debian package rumur) |
 
 ## Measured results
@@ -208,7 +207,6 @@ Flip-flops by unit in the default build (`make synth`):
 | hub 0 boots in 10,330 cycles in `chain_mem_boot_three`, above the 10,064 that the hub 1 bound would give when scaled to its two small instances | the specification sets a bound for hub 1 only, so the figure is printed and not checked |
 | the logic BIST companion has no cover points, formal proofs, layout, routed-netlist equivalence or gate-level run yet | they are the next step of the companion's closure; `make coverage` counts its lines and branches with the rest of `rtl/` |
 | the hub's layout figures above are those of release 1.0, before the segment busy input; `make pnr` was not run on the changed RTL | the synthesis slack fell from +258.8 ps to +68.7 ps (+11.1 ps with the layout estimate) on a path that does not pass the new logic (`make synth`) |
-| `make synth-lbist` reads the hub's constraints, with their 600 ps input delay on the segment controls | the companion has no constraint file of its own yet, and the hub drives its segment controls from state decodes, not from flip-flops |
 | the companion testbench's own prediction allows a generator step in the cycle of a STOP or EXIT, and the model's data checks pause after a STOP, EXIT or power abort until the next start | the specification now forbids the step and the model follows it, but the testbench's tolerance was kept; the model drops test mode when it is told of a power fall, while the companion may take up to 64 cycles |
 | a control-segment update in the first cycle after reset is not tested | the contents of the control shift register after reset are not specified; a capture and a first shift in that cycle are tested |
 | in `chain_scan_lb3_hub2` the hub never decides a data commit 2 cycles after the previous update pulse | the offsets come from packet timing through three hops; hub 1 produced all ten offsets, and `unit_lbist_scan_lb3` places every offset directly |
