@@ -1,21 +1,33 @@
 #!/usr/bin/env bash
-# gate-level sources: gl_files.sh NETLIST DIR; writes DIR/sbr_top_netlist.v and the file list DIR/netlist.f
+# gate-level sources: gl_files.sh DIR MODULE=NETLIST ..; writes DIR/MODULE_netlist.v for each netlist and the file list DIR/netlist.f
 set -euo pipefail
-netlist=${1:?usage: $0 NETLIST DIR}
-dir=${2:?usage: $0 NETLIST DIR}
-if [ ! -s "$netlist" ]; then
-  echo "gate level: missing netlist $netlist"
-  exit 1
-fi
+dir=${1:?usage: $0 DIR MODULE=NETLIST ..}
+shift
+[ $# -gt 0 ] || { echo "usage: $0 DIR MODULE=NETLIST .." >&2; exit 2; }
 mkdir -p "$dir"
 dir=$(cd -P "$dir" && pwd)
 
-# the netlist's top is renamed so that it can sit beside the RTL hubs
-sed 's/^module sbr_top\b/module sbr_top_netlist/' "$netlist" > "$dir/sbr_top_netlist.v"
-if [ "$(grep -c '^module ' "$dir/sbr_top_netlist.v")" != 1 ] || ! grep -q '^module sbr_top_netlist\b' "$dir/sbr_top_netlist.v"; then
-  echo "gate level: $netlist is not one flat module sbr_top"
-  exit 1
-fi
+# each netlist's top is renamed so that it can sit beside the RTL of the same module
+sources=()
+for pair in "$@"; do
+  module=${pair%%=*}
+  netlist=${pair#*=}
+  if [ -z "$module" ] || [ "$module" = "$pair" ]; then
+    echo "usage: $0 DIR MODULE=NETLIST .." >&2
+    exit 2
+  fi
+  if [ ! -s "$netlist" ]; then
+    echo "gate level: missing netlist $netlist"
+    exit 1
+  fi
+  out="$dir/${module}_netlist.v"
+  sed "s/^module ${module}\\b/module ${module}_netlist/" "$netlist" > "$out"
+  if [ "$(grep -c '^module ' "$out")" != 1 ] || ! grep -q "^module ${module}_netlist\\b" "$out"; then
+    echo "gate level: $netlist is not one flat module $module"
+    exit 1
+  fi
+  sources+=("$out")
+done
 
 # cell models of the kit, read where they lie
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
@@ -24,5 +36,5 @@ cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
     [ -f "$model" ] || { echo "gate level: missing cell models in $cells" >&2; exit 1; }
     echo "-v $model"
   done
-  echo "$dir/sbr_top_netlist.v"
+  printf '%s\n' "${sources[@]}"
 } > "$dir/netlist.f"

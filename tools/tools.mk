@@ -50,11 +50,13 @@ pnr-eq: tool-check
 synth-eq: tool-check
 	$(call eqcheck_run,$(BUILD)/synth/sbr_top/sbr_top.v,$(BUILD)/synth/sbr_top/stages,$(BUILD)/synth/eq)
 
-# gate-level tests of the synthesized netlist (dv/tests/cases/gate.list)
+# gate-level tests of the synthesized netlists of the hub and of the companion at 32 chains
+# (dv/tests/cases/gate.list)
 GL_NETLIST ?= $(BUILD)/pnr/synth/sbr_top.v
+GL_LBIST_NETLIST ?= $(BUILD)/pnr/sbr_lbist/synth/sbr_lbist.v
 
 pnr-gl: tool-check
-	tools/gl_files.sh $(GL_NETLIST) $(BUILD)/pnr/gl
+	tools/gl_files.sh $(BUILD)/pnr/gl sbr_top=$(GL_NETLIST) sbr_lbist=$(GL_LBIST_NETLIST)
 	GL_FILES=$(abspath $(BUILD)/pnr/gl/netlist.f) python3 dv/run_tests.py --list dv/tests/cases/gate.list \
 	  --jobs $(JOBS) --build $(BUILD)/pnr/gl/test --sim gate:tools/sim_gate.sh
 
