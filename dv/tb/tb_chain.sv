@@ -431,7 +431,11 @@ module tb_chain;
 
   assign domain_wake = pwr_good[LAST_HUB:FIRST_LBIST_HUB] & wake_req[LAST_HUB:FIRST_LBIST_HUB];
 
-  sbr_lbist #(
+  // a gate-level run puts the companion netlist in place of hub 1's companion
+`ifndef SBR_LBIST1_TOP
+`define SBR_LBIST1_TOP sbr_lbist
+`endif
+  `SBR_LBIST1_TOP #(
       .NUM_CHAINS(LBIST1_CHAINS)
   ) lbist1 (
       .i_clk(clk1),
