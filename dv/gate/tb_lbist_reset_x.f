@@ -1,0 +1,1 @@
+dv/gate/tb_lbist_reset_x.sv
