@@ -881,8 +881,12 @@ the targets below. The tools that run them and their settings are listed in
        ``make synth``.
    * - ``make pnr-gl``
      - The tests of ``dv/tests/cases/gate.list`` run on the synthesized
-       netlist in the second simulator, four-state from unknown values and
-       without cell delays, with the PDK's RVT cell models.
+       netlists of the hub and of the logic BIST companion at 32 chains in
+       the second simulator, four-state from unknown values and without cell
+       delays, with the PDK's RVT cell models. The companion's netlist is
+       ``build/pnr/sbr_lbist/synth/sbr_lbist.v`` unless
+       ``GL_LBIST_NETLIST`` names another one, such as that of
+       ``make synth-lbist`` (``build/synth/sbr_lbist/sbr_lbist.v``).
 
 The gate-level tests are:
 
@@ -898,6 +902,17 @@ The gate-level tests are:
      - the netlist alone (``dv/gate/tb_reset_x.sv``) from unknown state
        through a reset of one and of 16 cycles, with every control output
        known from the first reset edge to 2,000 cycles after reset
+   * - ``gate_chain_lbist_signature``
+     - the chain test ``lbist_signature`` with the companion netlist in place
+       of hub 1's companion
+   * - ``gate_chain_scan_random``, ``gate_chain_scan_busy_outside``
+     - the chain tests ``scan_random`` and ``scan_busy_outside`` with the
+       companion netlist in place of hub 1's companion
+   * - ``gate_lbist_reset_x_1``, ``gate_lbist_reset_x_16``
+     - the companion netlist alone (``dv/gate/tb_lbist_reset_x.sv``) from
+       unknown state through a reset of one and of 16 cycles, with every
+       output known and at its reset value from the first reset edge to
+       2,000 cycles after reset
 
 Hub 1 of the chain testbench has the sizes of the default build but
 ``HUB_ID`` 2. The gate-level file list ``dv/gate/tb_chain_gate.f`` defines
@@ -913,6 +928,24 @@ staging RAM macros are simulated by ``dv/gate/fakeram7_256x32.sv``, which
 has the pins of the macro's LEF and Liberty views and, like the model in the
 RAM wrapper, drives ``rd_out`` only in the cycle after a read.
 
+The companion of hub 1 has 32 chains, the size of ``make synth-lbist``. The
+file list ``dv/gate/tb_chain_lbist_gate.f`` defines ``SBR_LBIST1_TOP`` as the
+wrapper ``sbr_lbist_gl``, which places the companion netlist there, renamed
+``sbr_lbist_netlist``, and delays every output by 50 ps for the reason given
+above. The netlist has no parameters, so the wrapper refuses any
+``NUM_CHAINS`` other than 32. The three hubs and the companion of hub 2 stay
+RTL. The chain testbench's model predicts the companion's pins, control
+answers, compressed responses and signatures exactly as in the RTL runs.
+
+No entry of the gate-level list starts from random values. The simulator's
+two-state start can be given the netlist's module, but it then runs the
+netlist in two states. The cell models are pessimistic about unknown values,
+so a value that the four-state run gives as 0 or 1 is the value of every
+start, and a pass from unknown values covers every random start. The RTL runs
+need the random start because an ``if`` or ``case`` in the RTL can take an
+unknown condition as false and hide a state that reset leaves alone, and the
+netlist has no such statements.
+
 The reset test drives every input to its idle value: both receive wires
 low, ``i_pwr_good`` high, ``i_wake_req`` low, APB idle, and the test bus read
 data and the chain and segment returns 0. ``i_rst_n`` is unknown until the
@@ -925,6 +958,17 @@ test checks that these outputs are 0 or 1: both send wires, ``o_tb_sel``,
 ``o_tb_we``, ``o_rep_shift``, ``o_rep_update``, ``o_seg_sel``,
 ``o_seg_capture``, ``o_seg_shift``, ``o_seg_update``, ``o_mem_ready``,
 ``o_wake_ack``, ``o_irq``, ``o_pready`` and ``o_pslverr``.
+
+The companion's reset test drives ``i_pwr_good`` high, ``i_wake_req`` low,
+both segment selects, capture, shift, update and TDI low and the chain
+outputs 0, and drives ``i_rst_n`` as the hub's reset test does. A quarter
+period after every rising edge it checks that ``o_test_mode``,
+``o_scan_en``, ``o_clk_en``, ``o_chain_si``, ``o_ctl_tdo``, ``o_dat_tdo`` and
+``o_dat_busy`` are 0 or 1, that the four outputs toward the domain are low
+and that ``o_dat_busy`` is high. In reset it also checks that both segment
+outputs are low. These are the values of reset and of IDLE in section "Stop,
+power and reset" of the interface specification, and with the domain asleep
+the companion stays in IDLE.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -956,6 +1000,46 @@ only, also passed.
    * - ``gate_reset_x_1``, ``gate_reset_x_16``
      - synthesized
      - pass, 1 s each
+
+The companion's gate-level tests were run with ``make pnr-gl JOBS=2`` on
+the netlists of ``make synth`` and ``make synth-lbist`` of this RTL (the
+companion at 32 chains has 1,658 cells and 350 flip-flops), with
+``GL_NETLIST`` and ``GL_LBIST_NETLIST`` naming them. The chain testbench of
+this release still checks ``o_dat_busy`` low in reset, where the interface
+specification has it high, so in that run every chain test stopped at cycle 2
+on that check, the hub's ``gate_chain_mem_boot_shift`` included, and the
+companion's three chain tests are listed in
+``dv/tests/known_failures.list``. The chain tests below were therefore run
+once more, one at a time, with that check alone changed to expect
+``o_dat_busy`` high. The RTL times are those of the same test in the second
+simulator with the RTL companion, also from unknown values. The machine was
+shared and loaded, so the user CPU time is given beside the wall time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - test
+     - netlist
+     - result
+   * - ``gate_chain_lbist_signature``
+     - synthesized
+     - pass, 53 s (39 s CPU), RTL 53 s (40 s CPU)
+   * - ``gate_chain_scan_random``
+     - synthesized
+     - pass, 72 s (57 s CPU), RTL 62 s (50 s CPU)
+   * - ``gate_chain_scan_busy_outside``
+     - synthesized
+     - pass, 30 s (21 s CPU), RTL 35 s (29 s CPU)
+   * - ``gate_lbist_reset_x_1``, ``gate_lbist_reset_x_16``
+     - synthesized
+     - pass, under 1 s each
+
+With the changed check, ``gate_chain_mem_boot_shift`` also passed. A copy of
+the companion netlist with the data input of one MISR flip-flop
+(``u_cmp.misr_r[5]``) tied low failed ``gate_chain_lbist_signature`` at the
+capture of hub 1's signature, which shows that hub 1's companion is the
+netlist and that its signature is compared with the model.
 
 Coverage
 --------
