@@ -33,8 +33,11 @@ module sbr_lbist_gl #(
   localparam int unsigned NETLIST_CHAINS = 32;
 
   if (NUM_CHAINS != NETLIST_CHAINS) begin : g_wrong_size
-    $error("the companion netlist has %0d chains, the instance asks for %0d", NETLIST_CHAINS,
-           NUM_CHAINS);
+    $error(
+        "the companion netlist has %0d chains, the instance asks for %0d",
+        NETLIST_CHAINS,
+        NUM_CHAINS
+    );
   end
 
   logic                  ctl_tdo;

@@ -7,19 +7,19 @@ module tb_lbist_reset_x;
   localparam int unsigned NUM_CHAINS = 32;
   localparam int unsigned CHECK_CYCLES = 2_000;
 
-  logic                  clk = 1'b0;
-  logic                  rst_n = 1'bx;
-  logic                  ctl_tdo;
-  logic                  dat_tdo;
-  logic                  dat_busy;
-  logic                  test_mode;
-  logic                  scan_en;
-  logic                  clk_en;
-  logic [NUM_CHAINS-1:0] chain_si;
-  logic [NUM_CHAINS-1:0] chain_so = '0;
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'bx;
+  logic                         ctl_tdo;
+  logic                         dat_tdo;
+  logic                         dat_busy;
+  logic                         test_mode;
+  logic                         scan_en;
+  logic                         clk_en;
+  logic        [NUM_CHAINS-1:0] chain_si;
+  logic        [NUM_CHAINS-1:0] chain_so = '0;
 
-  int unsigned           reset_cycles;
-  int unsigned           errors = 0;
+  int unsigned                  reset_cycles;
+  int unsigned                  errors = 0;
 
   always #(PERIOD_NS / 2.0) clk = !clk;
 
@@ -47,8 +47,9 @@ module tb_lbist_reset_x;
   function automatic void report(string when, string what);
     errors++;
     if (errors <= 10) begin
-      $display("%s: %s: test_mode %b scan_en %b clk_en %b chain_si %h ctl_tdo %b dat_tdo %b dat_busy %b",
-               when, what, test_mode, scan_en, clk_en, chain_si, ctl_tdo, dat_tdo, dat_busy);
+      $display(
+          "%s: %s: test_mode %b scan_en %b clk_en %b chain_si %h ctl_tdo %b dat_tdo %b dat_busy %b",
+          when, what, test_mode, scan_en, clk_en, chain_si, ctl_tdo, dat_tdo, dat_busy);
     end
   endfunction
 
