@@ -1612,10 +1612,13 @@ Each power input passes two synchronizer stages. Let edge k be the first
 rising edge of ``i_clk`` that samples a fallen ``i_pwr_good`` or
 ``i_wake_req`` into the first stage. The second stage takes it at edge k + 1,
 so the domain is not awake in cycle a, the cycle that begins at edge k + 1,
-and the abort acts in cycle a as an op acts in cycle v: no chain shift is
-taken and G takes no step in cycle a, and ``o_test_mode``, ``o_scan_en``,
+and the abort acts in cycle a as an op acts in cycle v: G takes no step and
+no data shift is taken in cycle a, a chain shift already at the pins in cycle
+a still reaches the domain, and ``o_test_mode``, ``o_scan_en``,
 ``o_clk_en`` and ``o_chain_si`` are low and the state is ABORTED from cycle
-a + 1, which begins at edge k + 2. A fall within the setup time of edge k may
+a + 1, which begins at edge k + 2. The data segment ignores a capture, a
+shift or an update in cycle a, as it does while busy, so an update in that
+cycle neither checks the shift count nor starts a window. A fall within the setup time of edge k may
 be sampled at edge k + 1 instead, which moves cycle a one cycle later. Every
 output toward the domain is therefore low at most four edges after the fall,
 well within the 64 cycles that the domain may assume. Testbenches change the
