@@ -570,6 +570,7 @@ package sbr_lbist_model_pkg;
     logic [39:0] op_word[longint];
     bit reset_at[longint];
     bit awake_at[longint];
+    bit abort_at[longint];
 
     function new(int unsigned num_chains, sbr_domain_cfg domain_cfg);
       if (num_chains == 0 || num_chains > LBM_MAX_CHAINS)
@@ -631,10 +632,23 @@ package sbr_lbist_model_pkg;
       advance(cycle + 1);
     endfunction
 
-    // awake from `cycle` on; after a fall in test mode the model drops test mode in that cycle
+    // A power input changes within cycle `cycle`, away from its edges, and `awake` is the AND
+    // of both inputs after it. The synchronized value holds from cycle + 2. A fall while test
+    // mode is high aborts in cycle a = cycle + 2, so the outputs toward the domain are low from
+    // a + 1. Returns the first cycle of the new synchronized value.
+    function longint power_input(bit awake, longint cycle);
+      if (cycle + 2 <= now)
+        $fatal(1, "model: power input change in cycle %0d, already at %0d", cycle, now);
+      awake_at[cycle+1] = awake;
+      return cycle + 2;
+    endfunction
+
+    // Synchronized value from `cycle` on, for a caller that sees the abort at the pins: a fall
+    // in test mode aborts in cycle - 1, so test mode is low from `cycle`.
     function void set_awake(bit awake, longint cycle);
       if (cycle <= now) $fatal(1, "model: power change at cycle %0d, already at %0d", cycle, now);
       awake_at[cycle-1] = awake;
+      if (!awake) abort_at[cycle-1] = 1;
     endfunction
 
     function void advance(longint cycle);
@@ -874,6 +888,9 @@ package sbr_lbist_model_pkg;
       logic [63:0] so = '0;
       logic [63:0] so_unknown = '0;
       logic [31:0] generator_now = generator;
+      int unsigned shift_count_now = shift_count;
+      bit stepped = 0;
+      bit halt = 0;
 
       // domain edge, with the chain outputs that stood before it
       for (int unsigned c = 0; c < num_chains; c++) begin
@@ -913,6 +930,7 @@ package sbr_lbist_model_pkg;
             commit_open = 1;
             if (shift_count >= fields.warmup) chain_shift_due[t+2] = 1;
             generator = lbm_gen_step(generator_now, hub_bit[t]);
+            stepped = 1;
             shift_count++;
           end
           default: begin
@@ -930,19 +948,32 @@ package sbr_lbist_model_pkg;
       end
 
       // logic BIST: the generator steps two cycles ahead of each chain shift
-      if (mode == MODE_BIST && bist_shift_at(t + 2)) generator = lbm_gen_step(generator_now, 1'b0);
+      if (mode == MODE_BIST && bist_shift_at(t + 2)) begin
+        generator = lbm_gen_step(generator_now, 1'b0);
+        stepped   = 1;
+      end
 
-      // ops, power and reset at this edge
+      // ops, then the abort, which an EXIT in the same cycle overrides
       if (op_word.exists(t)) begin
-        // no generator step in the cycle of a STOP or EXIT
-        if (op_word[t][38:36] inside {LBM_OP_STOP, LBM_OP_EXIT}) generator = generator_now;
+        halt = op_word[t][38:36] inside {LBM_OP_STOP, LBM_OP_EXIT};
         apply_op(op_word[t]);
         op_word.delete(t);
       end
+      if ((!awake || abort_at.exists(t)) && mode != MODE_IDLE) begin
+        end_activity(MODE_IDLE, LBM_STATE_ABORTED);
+        halt = 1;
+      end
+      if (abort_at.exists(t)) abort_at.delete(t);
+
+      // neither a generator step nor a data shift is taken in the cycle of a halt
+      if (halt && stepped) begin
+        generator   = generator_now;
+        shift_count = shift_count_now;
+      end
+
       if (awake_at.exists(t)) begin
         awake = awake_at[t];
         awake_at.delete(t);
-        if (!awake && mode != MODE_IDLE) end_activity(MODE_IDLE, LBM_STATE_ABORTED);
       end
       if (reset_at.exists(t)) begin
         reset_at.delete(t);

@@ -616,7 +616,7 @@ module tb_lbist_model;
     longint v;
     companion = new(NUM_CHAINS, cfg);
     companion.reset(2);
-    if (companion.dat_busy) fail("data segment busy in reset");
+    if (!companion.dat_busy) fail("data segment not busy in reset");
     companion.advance(companion.now + 1);
     if (!companion.dat_busy) fail("data segment not busy in IDLE");
     expect_capture(companion.now + 1, LBM_STATE_IDLE, LBM_RESULT_NONE, 0, 1, "seed after reset");
@@ -698,6 +698,155 @@ module tb_lbist_model;
     expect_capture(companion.now + 1, LBM_STATE_DONE, LBM_RESULT_OK, 0, 1, "DONE kept");
   endtask
 
+  // pins of one cycle from the trace
+  function automatic void expect_pins(longint at, bit test, bit scan, bit clock, bit busy,
+                                      logic [31:0] generator_before, string what);
+    lbm_outputs_t out;
+    logic [63:0] si = test ? lbm_phase_shift(generator_before) : 64'h0;
+    si[63:NUM_CHAINS] = '0;
+    if (!companion.trace.exists(at)) fail($sformatf("%s: no trace of cycle %0d", what, at));
+    out = companion.trace[at];
+    checks++;
+    if (out.test_mode != test || out.scan_en != scan || out.clk_en != clock ||
+        out.dat_busy != busy || out.chain_si != si)
+      fail($sformatf(
+           "%s, cycle %0d: test %b scan %b clk %b busy %b si %h, expected %b %b %b %b %h",
+           what,
+           at,
+           out.test_mode,
+           out.scan_en,
+           out.clk_en,
+           out.dat_busy,
+           out.chain_si,
+           test,
+           scan,
+           clock,
+           busy,
+           si
+           ));
+  endfunction
+
+  function automatic logic [31:0] steps_from(logic [31:0] g, int unsigned count);
+    for (int unsigned n = 0; n < count; n++) g = lbm_gen_step(g, 1'b0);
+    return g;
+  endfunction
+
+  // STOP, EXIT and power aborts by hand: L 4, P 2, N 2, I 1, S 1, R 1, so the shifts of
+  // group 0 are in cycles v + 3 to v + 6 and their steps are requested in v + 1 to v + 4
+  task automatic test_halt();
+    longint v;
+    longint a;
+    logic [31:0] seed = 32'h0bad_cafe;
+    companion = new(NUM_CHAINS, cfg);
+    companion.start_trace();
+    companion.reset(2);
+    if (!companion.dat_busy || companion.test_mode) fail("outputs in reset");
+    expect_pins(3, 0, 0, 0, 1, 0, "reset");
+
+    // an update in the first cycle after reset holds NOP on SEED
+    if (companion.update(lbm_ctl_word(LBM_OP_NOP, LBM_FIELD_SEED, 0), 3) != LBM_RESULT_NONE)
+      fail("update in the first cycle after reset");
+    expect_capture(companion.now, LBM_STATE_IDLE, LBM_RESULT_NONE, 0, 1, "SEED after reset");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_LENGTH, 4, LBM_RESULT_OK, "length 4");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_PATTERNS, 2, LBM_RESULT_OK, "2 patterns");
+    expect_op(LBM_OP_WRITE, LBM_FIELD_SEED, seed, LBM_RESULT_OK, "seed");
+
+    // STOP in v + 4: the shift of v + 4 reaches the domain, the step requested there is lost
+    v = companion.now + 1;
+    expect_op(LBM_OP_START_BIST, LBM_FIELD_SEED, 0, LBM_RESULT_OK, "START_BIST");
+    void'(companion.update(lbm_ctl_word(LBM_OP_STOP, LBM_FIELD_SIGNATURE, 0), v + 4));
+    companion.advance(v + 8);
+    expect_pins(v + 3, 1, 1, 1, 1, steps_from(seed, 1), "STOP, first shift");
+    expect_pins(v + 4, 1, 1, 1, 1, steps_from(seed, 2), "STOP, shift in the op's cycle");
+    for (longint t = v + 5; t <= v + 8; t++)
+    expect_pins(t, 1, 0, 0, 1, steps_from(seed, 3), "STOPPED");
+    expect_capture(v + 8, LBM_STATE_STOPPED, LBM_RESULT_OK, 0, 0, "STOPPED");
+
+    // EXIT in v + 3, then START_SCAN shows the generator on the chain inputs
+    v = companion.now + 1;
+    expect_op(LBM_OP_START_BIST, LBM_FIELD_SEED, 0, LBM_RESULT_OK, "START_BIST");
+    void'(companion.update(lbm_ctl_word(LBM_OP_EXIT, LBM_FIELD_SEED, 0), v + 3));
+    companion.advance(v + 6);
+    expect_pins(v + 3, 1, 1, 1, 1, steps_from(seed, 1), "EXIT, shift in the op's cycle");
+    for (longint t = v + 4; t <= v + 6; t++) expect_pins(t, 0, 0, 0, 1, 0, "after EXIT");
+    v = companion.now + 1;
+    expect_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, 0, LBM_RESULT_OK, "START_SCAN after EXIT");
+    companion.advance(v + 3);
+    expect_pins(v + 1, 1, 1, 0, 0, steps_from(seed, 2), "SCAN after EXIT");
+    void'(companion.update(lbm_ctl_word(LBM_OP_EXIT, LBM_FIELD_SEED, 0), companion.now));
+
+    // a power input falls in cycle v + 2, so the abort acts in cycle a = v + 4
+    v = companion.now + 1;
+    expect_op(LBM_OP_START_BIST, LBM_FIELD_SEED, 0, LBM_RESULT_OK, "START_BIST");
+    a = companion.power_input(0, v + 2);
+    if (a != v + 4) fail($sformatf("abort in cycle %0d, expected %0d", a, v + 4));
+    expect_op(LBM_OP_NOP, LBM_FIELD_SEED, 0, LBM_RESULT_OK, "NOP before the abort");
+    expect_capture(a, LBM_STATE_BIST, LBM_RESULT_OK, 0, seed, "state in cycle a");
+    if (companion.update(lbm_ctl_word(LBM_OP_START_SCAN, LBM_FIELD_SIGNATURE, 0), a) !=
+        LBM_RESULT_BUSY)
+      fail("START_SCAN in cycle a not BUSY");
+    expect_capture(a + 1, LBM_STATE_ABORTED, LBM_RESULT_BUSY, 0, 0, "ABORTED from a + 1");
+    companion.advance(a + 6);
+    expect_pins(a, 1, 1, 1, 1, steps_from(seed, 2), "shift in the abort cycle");
+    for (longint t = a + 1; t <= a + 6; t++) expect_pins(t, 0, 0, 0, 1, 0, "after the abort");
+    expect_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, 0, LBM_RESULT_NO_POWER, "start without power");
+    void'(companion.power_input(1, companion.now));
+    companion.advance(companion.now + 4);
+    v = companion.now + 1;
+    expect_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, 0, LBM_RESULT_OK, "START_SCAN after the abort");
+    companion.advance(v + 2);
+    expect_pins(v + 2, 1, 1, 0, 0, steps_from(seed, 3), "SCAN after the abort");
+
+    // a data shift in the abort cycle is neither stepped nor counted: capture in cycle c,
+    // shifts from c + 1, fall in c + 4, so the shifts of c + 1 to c + 5 are taken and not c + 6
+    begin
+      logic [LBM_MAX_BITS-1:0] bits = '0;
+      logic [31:0] g = '0;
+      longint c = companion.now + 4;
+      bits[9:0] = 10'b10_1101_0011;
+      a = companion.power_input(0, c + 4);
+      companion.data_commit(bits, 10, 1'b1, c + 11);
+      for (int unsigned k = 0; k < 4; k++) g = lbm_gen_step(g, bits[k]);
+      expect_pins(a, 1, 1, 0, 0, g, "abort cycle in mid-commit");
+      g = lbm_gen_step(g, bits[4]);
+      expect_capture(companion.now, LBM_STATE_ABORTED, LBM_RESULT_OK, 0, {
+                     3'b0, 13'd5, 8'h0, 1'b0, 4'(LBM_RESULT_OK), 3'(LBM_STATE_ABORTED)},
+                     "status after an abort in mid-commit");
+      expect_pins(a + 1, 0, 0, 0, 1, 0, "after the abort in mid-commit");
+      void'(companion.power_input(1, companion.now));
+      companion.advance(companion.now + 4);
+      v = companion.now + 1;
+      expect_op(LBM_OP_START_SCAN, LBM_FIELD_SIGNATURE, 0, LBM_RESULT_OK, "START_SCAN");
+      companion.advance(v + 2);
+      expect_pins(v + 2, 1, 1, 0, 0, g, "generator after the abort in mid-commit");
+    end
+
+    // EXIT in the abort cycle wins
+    a = companion.power_input(0, companion.now);
+    void'(companion.update(lbm_ctl_word(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, 0), a));
+    expect_capture(a + 1, LBM_STATE_IDLE, LBM_RESULT_OK, 0, 0, "EXIT with the abort");
+    if (companion.test_mode) fail("test mode after EXIT");
+
+    // a fall outside test mode changes nothing
+    void'(companion.power_input(1, companion.now));
+    companion.advance(companion.now + 4);
+    a = companion.power_input(0, companion.now);
+    companion.advance(a + 2);
+    expect_capture(companion.now, LBM_STATE_IDLE, LBM_RESULT_OK, 0, 0, "fall in IDLE");
+
+    // the domain is not awake in cycle a: a WRITE there is refused, one in a - 1 is taken
+    void'(companion.power_input(1, companion.now));
+    companion.advance(companion.now + 4);
+    expect_op(LBM_OP_START_BIST, LBM_FIELD_SEED, 0, LBM_RESULT_OK, "START_BIST");
+    expect_op(LBM_OP_STOP, LBM_FIELD_SEED, 0, LBM_RESULT_OK, "STOP");
+    a = companion.power_input(0, companion.now);
+    if (companion.update(lbm_ctl_word(LBM_OP_WRITE, LBM_FIELD_SEED, 7), a - 1) != LBM_RESULT_OK)
+      fail("WRITE in cycle a - 1 refused");
+    if (companion.update(lbm_ctl_word(LBM_OP_WRITE, LBM_FIELD_SEED, 9), a) != LBM_RESULT_NO_POWER)
+      fail("WRITE in cycle a not refused");
+    expect_capture(a + 1, LBM_STATE_ABORTED, LBM_RESULT_NO_POWER, 0, 7, "ABORTED from STOPPED");
+  endtask
+
   initial begin
     automatic logic probe = 1'bx;
     four_state = $isunknown(probe);
@@ -714,6 +863,7 @@ module tb_lbist_model;
       "unit_lbist_model_bist": test_bist();
       "unit_lbist_model_scan": test_scan();
       "unit_lbist_model_control": test_control();
+      "unit_lbist_model_halt": test_halt();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     passed = 1;
