@@ -701,7 +701,7 @@ package sbr_lbist_model_pkg;
                               longint update_cycle);
       longint first = update_cycle - length;
       if (length == 0 || length > LBM_MAX_BITS) $fatal(1, "model: commit of %0d bits", length);
-      if (first - 1 < now) $fatal(1, "model: data commit starts before cycle %0d", now);
+      if (first - capture < now) $fatal(1, "model: data commit starts before cycle %0d", now);
       if (capture) hub_event[first-1] = EVENT_CAPTURE;
       for (int unsigned k = 0; k < length; k++) begin
         hub_event[first+k] = EVENT_SHIFT;

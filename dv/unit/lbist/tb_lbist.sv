@@ -126,6 +126,7 @@ module tb_lbist
   bit [1:0] awake_sync = '0;
   longint awake_changed = -100;
   longint power_fell = -1;
+  longint power_told = -1;
   always @(posedge clk) begin
     reset_edge   <= !rst_n;
     out_of_reset <= {out_of_reset[0], rst_n};
@@ -144,7 +145,10 @@ module tb_lbist
   cycle_t plan[longint];
   cycle_t steady = CYCLE_IDLE;
   bit checking = 1'b0;
-  longint loose_until = -1;
+
+  // the cycle of the last STOP, EXIT or abort, and the cycle a power fall aborts in
+  longint halt_cycle = -1;
+  longint abort_due = -1;
 
   function automatic cycle_t expect_at(longint t);
     if (plan.exists(t)) return plan[t];
@@ -233,11 +237,11 @@ module tb_lbist
       error("test: run plan differs from T");
   endfunction
 
-  // after a stop the generator keeps the steps requested up to the stop, two cycles ahead of
-  // their chain shifts
+  // after a halt in cycle v the generator keeps the steps requested before v, each two cycles
+  // ahead of its chain shift
   function automatic logic [31:0] gen_at_stop(longint v);
     logic [31:0] g = ctl.field_value[LBM_FIELD_SEED];
-    foreach (run_shifts[m]) if (run_shifts[m] <= v + 2) g = lbm_gen_step(g, 1'b0);
+    foreach (run_shifts[m]) if (run_shifts[m] <= v + 1) g = lbm_gen_step(g, 1'b0);
     return g;
   endfunction
 
@@ -256,22 +260,10 @@ module tb_lbist
     gen_next[t] = value;
   endfunction
 
-  // the specification leaves open whether a step requested in the cycle of a STOP or EXIT is taken,
-  // so both values are allowed until the chain inputs show one of them
-  logic [31:0] gen_alternative;
-  logic [31:0] gen_primary;
-  bit gen_alternative_valid = 1'b0;
-
-  function automatic void gen_stop(longint v);
-    if (!gen_next.exists(v + 1)) return;
-    gen_alternative = gen_reg;
-    gen_primary = gen_next[v+1];
-    gen_alternative_valid = 1'b1;
-  endfunction
-
+  // no step requested in the cycle of a halt or later is taken
   function automatic void gen_freeze(longint v);
     longint t;
-    while (gen_next.last(t) && t > v + 1) gen_next.delete(t);
+    while (gen_next.last(t) && t > v) gen_next.delete(t);
   endfunction
   bit bist_mode = 1'b0;
   longint chain_shifts = 0;
@@ -397,7 +389,7 @@ module tb_lbist
   always @(negedge clk) begin
     cycle_t e;
     if (reset_edge) begin
-      if (ctl_tdo !== 1'b0 || dat_tdo !== 1'b0 || dat_busy !== 1'b0 || test_mode !== 1'b0 ||
+      if (ctl_tdo !== 1'b0 || dat_tdo !== 1'b0 || dat_busy !== 1'b1 || test_mode !== 1'b0 ||
           scan_en !== 1'b0 || clk_en !== 1'b0 || chain_si !== '0)
         pin_error($sformatf(
                   "outputs in reset: ctl_tdo %b dat_tdo %b busy %b test %b scan %b clk %b si %h",
@@ -410,74 +402,33 @@ module tb_lbist
                   chain_si
                   ));
     end else if (checking) begin
-      // a fall of the synchronized wake in test mode starts the abort
       e = expect_at(cycle);
-      if (!awake_now() && e.test_mode && loose_until < cycle) begin
-        longint deadline;
-        deadline = power_fell + ABORT_CYCLES - 1;
-        for (longint t = cycle; t <= deadline; t++)
-        if (expect_at(t).window_end) ctl.pattern_count_loose = 1'b1;
-        plan[cycle] = e;
-        plan_cut(cycle);
-        steady = held_cycle(LBM_STATE_ABORTED);
-        loose_until = deadline;
-        gen_known = 1'b0;
-        gen_next.delete();
-        gen_reg_known = 1'b0;
-        gen_alternative_valid = 1'b0;
-        // the model aborts at once and the design up to 64 cycles later, so their shifts may differ
-        if (e.state inside {LBM_STATE_BIST, LBM_STATE_WINDOW}) model_differs = 1'b1;
-      end
-
       // a window counts from the cycle after its last one
       if (window_ended) ctl.pattern_count++;
-      window_ended = e.window_end && cycle > loose_until;
-      if (cycle > loose_until) begin
-        if (test_mode !== e.test_mode || scan_en !== e.scan_en || clk_en !== e.clk_en ||
-            dat_busy !== e.busy)
-          pin_error($sformatf(
-                    "pins test %b scan %b clk %b busy %b, expected %b %b %b %b in state %s",
-                    test_mode,
-                    scan_en,
-                    clk_en,
-                    dat_busy,
-                    e.test_mode,
-                    e.scan_en,
-                    e.clk_en,
-                    e.busy,
-                    state_name(
-                        e.state
-                    )
-                    ));
-      end
+      window_ended = e.window_end;
+      if (test_mode !== e.test_mode || scan_en !== e.scan_en || clk_en !== e.clk_en ||
+          dat_busy !== e.busy)
+        pin_error($sformatf(
+                  "pins test %b scan %b clk %b busy %b, expected %b %b %b %b in state %s",
+                  test_mode,
+                  scan_en,
+                  clk_en,
+                  dat_busy,
+                  e.test_mode,
+                  e.scan_en,
+                  e.clk_en,
+                  e.busy,
+                  state_name(
+                      e.state
+                  )
+                  ));
       if (test_mode !== 1'b1 && (scan_en !== 1'b0 || clk_en !== 1'b0 || chain_si !== '0))
         pin_error($sformatf("outside test mode: scan %b clk %b si %h", scan_en, clk_en, chain_si));
       if (gen_next.exists(cycle)) begin
         gen_reg = gen_next[cycle];
         gen_next.delete(cycle);
       end
-      // a stop leaves two candidates until the chain inputs tell them apart
-      if (gen_alternative_valid && gen_before === gen_primary && e.test_mode &&
-          cycle > loose_until) begin
-        logic [NUM_CHAINS-1:0] primary_si;
-        logic [NUM_CHAINS-1:0] alternative_si;
-        primary_si = phase_shift(gen_primary);
-        alternative_si = phase_shift(gen_alternative);
-        if (chain_si !== primary_si && chain_si === alternative_si) begin
-          note("the generator took no step in the update cycle of the op, the model does");
-          model_differs = 1'b1;
-          if (gen_reg === gen_primary) gen_reg = gen_alternative;
-          if (gen === gen_primary) gen = gen_alternative;
-          gen_before = gen_alternative;
-          gen_alternative_valid = 1'b0;
-        end else if (primary_si != alternative_si) begin
-          gen_alternative_valid = 1'b0;
-        end
-      end else if (gen_alternative_valid && gen_before !== gen_primary &&
-                   gen_reg !== gen_primary) begin
-        gen_alternative_valid = 1'b0;
-      end
-      if (e.test_mode && cycle > loose_until && gen_before_known) begin
+      if (e.test_mode && gen_before_known) begin
         logic [NUM_CHAINS-1:0] expected_si;
         expected_si = phase_shift(gen_before);
         if (chain_si !== expected_si)
@@ -490,7 +441,11 @@ module tb_lbist
       gen_before = gen_reg;
       gen_before_known = gen_reg_known;
       scoreboard(e);
+
+      // a power fall acts in cycle a as an op does in its update cycle
+      if (cycle == abort_due && e.test_mode) abort(cycle);
     end
+    model_pins();
     model_cycle();
     if (trace) note($sformatf("si %h generator %h known %b", chain_si, gen_reg, gen_reg_known));
     if (trace)
@@ -539,6 +494,7 @@ module tb_lbist
     logic [CTL_BITS-1:0] word;
     longint select_cycle;
     bit early;
+    bit keep;
     int expect_result;
   } request_t;
 
@@ -551,10 +507,13 @@ module tb_lbist
   longint update_cycle;
 
   // a step of the hub, which drives nothing from the first reset edge on; the reset
-  // changes half a step earlier, so the hub sees it in the same cycle as the companion
+  // changes half a step earlier, so the hub sees it in the same cycle as the companion. A kept
+  // commit is driven on through the reset, as a hub outside that reset would.
+  bit commit_keep = 1'b0;
+
   task automatic hub_step(output bit cut);
     step();
-    cut = reset_edge && !rst_n;
+    cut = reset_edge && !rst_n && !commit_keep;
     if (cut) begin
       ctl_sel = 1'b0;
       dat_sel = 1'b0;
@@ -574,11 +533,13 @@ module tb_lbist
     forever begin
       wait (requests.size() != 0);
       r = requests.pop_front();
+      commit_keep = r.keep;
       commit_captured = '0;
       if (r.data) commit_bits = random_bank();
       else commit_bits = {'0, r.word};
       if (r.data)
-        model_data_plan(r.capture, r.length, (r.select_cycle > 0) ? r.select_cycle : cycle + 1);
+        model_data_plan(r.capture, r.length, (r.select_cycle > 0) ? r.select_cycle : cycle + 1,
+                        r.early);
 
       cut = 1'b0;
       if (r.select_cycle > 0) begin
@@ -626,6 +587,8 @@ module tb_lbist
       if (!cut) begin
         hub_step(cut);
         if (!cut) begin
+          if (r.data) dat_sel = 1'b1;
+          else ctl_sel = 1'b1;
           seg_capture = 1'b0;
           seg_shift = 1'b0;
           seg_tdi = 1'b0;
@@ -654,7 +617,8 @@ module tb_lbist
 
   function automatic int unsigned commit_push(bit data, bit capture, int unsigned length,
                                               logic [CTL_BITS-1:0] word, longint select_cycle = -1,
-                                              bit early = 1'b0, int expect_result = -1);
+                                              bit early = 1'b0, int expect_result = -1,
+                                              bit keep = 1'b0);
     request_t r;
     r.data = data;
     r.capture = capture;
@@ -662,6 +626,7 @@ module tb_lbist
     r.word = word;
     r.select_cycle = select_cycle;
     r.early = early;
+    r.keep = keep;
     r.expect_result = expect_result;
     requests.push_back(r);
     commits_issued++;
@@ -682,15 +647,9 @@ module tb_lbist
     int unsigned state = expect_at(capture_cycle).state;
     ctl_expected = ctl.word(state);
     ctl_compared = '1;
-    if (capture_cycle <= loose_until) begin
-      ctl_compared = '0;
-    end else begin
-      if (ctl.read_field == LBM_FIELD_SIGNATURE && capture_cycle < ctl.signature_settled)
-        ctl_compared[31:0] = '0;
-      if (ctl.read_field == LBM_FIELD_PATTERN_COUNT && ctl.pattern_count_loose)
-        ctl_compared[31:0] = '0;
-      for (int unsigned b = 0; b < 32; b++) if ($isunknown(ctl_expected[b])) ctl_compared[b] = 1'b0;
-    end
+    if (ctl.read_field == LBM_FIELD_SIGNATURE && capture_cycle < ctl.signature_settled)
+      ctl_compared[31:0] = '0;
+    for (int unsigned b = 0; b < 32; b++) if ($isunknown(ctl_expected[b])) ctl_compared[b] = 1'b0;
     model_capture(ctl_expected, ctl_compared);
   endfunction
 
@@ -708,13 +667,32 @@ module tb_lbist
     );
   endfunction
 
+  // a STOP, EXIT or abort acting in cycle v: no chain shift after v, no generator step
+  // requested in v or later, and no data shift of cycle v
+  function automatic void halt(longint v);
+    longint t;
+    if (bist_mode && expect_at(v).state inside {LBM_STATE_BIST, LBM_STATE_WINDOW})
+      gen = gen_at_stop(v);
+    gen_freeze(v);
+    plan_cut(v);
+    while (gen_for_shift.last(t) && t > v) gen_for_shift.delete(t);
+    while (chain_shift_due.last(t) && t > v) chain_shift_due.delete(t);
+    if (commit_counting) ctl.shift_count = 13'(scan_count);
+    halt_cycle = v;
+  endfunction
+
+  function automatic void abort(longint a);
+    note($sformatf("abort in %s", state_name(expect_at(a).state)));
+    plan[a] = expect_at(a);
+    halt(a);
+    steady = held_cycle(LBM_STATE_ABORTED);
+  endfunction
+
   function automatic void ctl_update_taken(logic [CTL_BITS-1:0] word);
     int unsigned op = word[38:36];
     int unsigned field = word[35:32];
     int unsigned state = expect_at(update_cycle).state;
     bit running;
-    if (update_cycle <= loose_until)
-      error("test: control update while an abort may still be taken");
     if (op inside {LBM_OP_WRITE, LBM_OP_START_BIST, LBM_OP_START_SCAN} &&
         update_cycle - awake_changed < SYNC_MARGIN)
       error("test: update too close to a change of the power inputs");
@@ -725,7 +703,6 @@ module tb_lbist
     if (ctl_last_result != LBM_RESULT_OK) return;
     case (op)
       LBM_OP_START_BIST: begin
-        model_differs = 1'b0;
         plan_bist(update_cycle);
         bist_mode = 1'b1;
         gen = ctl.field_value[LBM_FIELD_SEED];
@@ -743,24 +720,16 @@ module tb_lbist
         loads.delete();
       end
       LBM_OP_STOP: begin
-        if (running) begin
-          if (bist_mode) gen = gen_at_stop(update_cycle);
-          if (bist_mode) gen_stop(update_cycle);
-          gen_freeze(update_cycle);
-          plan_cut(update_cycle);
+        // an abort in the same cycle wins over STOP
+        if (running && halt_cycle != update_cycle) begin
+          halt(update_cycle);
           steady = held_cycle(LBM_STATE_STOPPED);
-          gen_for_shift.delete();
-          chain_shift_due.delete();
         end
       end
       LBM_OP_EXIT: begin
-        if (running && bist_mode) gen = gen_at_stop(update_cycle);
-        if (running && bist_mode) gen_stop(update_cycle);
-        gen_freeze(update_cycle);
+        if (running || halt_cycle == update_cycle) halt(update_cycle);
         plan_cut(update_cycle);
         steady = held_cycle(LBM_STATE_IDLE);
-        gen_for_shift.delete();
-        chain_shift_due.delete();
       end
       default: ;
     endcase
@@ -773,6 +742,17 @@ module tb_lbist
   function automatic void ctl_commit_done(request_t r);
     ctl_captured = commit_captured[CTL_BITS-1:0];
     if (r.capture) checked_captures++;
+    if (r.capture && ((ctl_captured ^ model_word) & model_compared) != '0)
+      error($sformatf(
+            "model: control capture in cycle %0d: seen %s, model %s",
+            capture_cycle,
+            describe_word(
+                ctl_captured
+            ),
+            describe_word(
+                model_word
+            )
+            ));
     if (r.capture && ((ctl_captured ^ ctl_expected) & ctl_compared) != '0)
       error($sformatf(
             "control capture in cycle %0d: seen %s, expected %s",
@@ -837,7 +817,7 @@ module tb_lbist
   endfunction
 
   function automatic void data_capture_taken();
-    if (expect_at(capture_cycle).busy) return;
+    if (!rst_n || expect_at(capture_cycle).busy) return;
     gen = '0;
     gen_known = 1'b1;
     gen_schedule(capture_cycle + 1, '0);
@@ -848,7 +828,7 @@ module tb_lbist
 
   function automatic void data_shift_taken(int unsigned k, bit tdi);
     cycle_t e;
-    if (expect_at(cycle).busy) return;
+    if (!rst_n || expect_at(cycle).busy || cycle == halt_cycle) return;
     if (!commit_counting) scan_count = 0;
     commit_counting = 1'b1;
     gen = lbm_gen_step(gen, tdi);
@@ -865,9 +845,11 @@ module tb_lbist
 
   function automatic void data_update_taken(int unsigned length, bit capture, bank_t bits);
     cycle_t e;
-    if (expect_at(update_cycle).busy) return;
+    if (!rst_n || expect_at(update_cycle).busy) return;
     ctl.shift_count = 13'(scan_count);
+    commit_counting = 1'b0;
     if (scan_count != ctl.warmup() + ctl.length() + DEPTH) ctl.length_error = 1'b1;
+    if (update_cycle == halt_cycle) return;
     e = expect_at(update_cycle + 1);
     e.busy = 1'b1;
     plan[update_cycle+1] = e;
@@ -931,26 +913,59 @@ module tb_lbist
     foreach (writes[i]) write_field(writes[i].field, writes[i].value);
   endtask
 
-  // the reference model: it lags behind and is advanced by captures, updates and data
-  // commits, each placed at its cycle; a data commit is planned before its select rises
+  // the reference model: it follows the pins cycle by cycle, and a data commit, planned before
+  // its select rises, moves it ahead to the end of the commit's window
   int unsigned checked_captures = 0;
   int unsigned checked_model_captures = 0;
+  int unsigned checked_model_cycles = 0;
   int unsigned checked_bank_bits = 0;
   int unsigned checked_cells = 0;
   int unsigned checked_shifts = 0;
-  // set once the design has taken the other reading of a point the specification leaves open;
-  // the model's data predictions are left unchecked until the next start of a run or reset
-  bit model_differs = 1'b0;
   bit model_plan_off = 1'b0;
-  bit model_awake = 1'b1;
+  // a data commit kept from the model leaves its pins unchecked until the next reset
+  bit model_blind = 1'b0;
   longint model_loaded_cycle = -1;
   lbm_domain model_loaded;
   longint model_update = -1;
+  logic [CTL_BITS-1:0] model_word;
+  logic [CTL_BITS-1:0] model_compared;
 
   task automatic model_start();
     model = new(NUM_CHAINS, domain_cfg);
-    model_awake = 1'b1;
+    model.awake = awake_in;
+    model.start_trace();
+    model_blind = 1'b0;
   endtask
+
+  function automatic void model_pins();
+    lbm_outputs_t out;
+    longint t;
+    logic [NUM_CHAINS-1:0] si;
+    if (model == null) return;
+    if (model.now < cycle) model.advance(cycle);
+    while (model.trace.first(t) && t < cycle) model.trace.delete(t);
+    if (model_blind || !model.trace.exists(cycle)) return;
+    out = model.trace[cycle];
+    si = out.chain_si[NUM_CHAINS-1:0];
+    checked_model_cycles++;
+    if (test_mode !== out.test_mode || scan_en !== out.scan_en || clk_en !== out.clk_en ||
+        dat_busy !== out.dat_busy || chain_si !== si)
+      pin_error($sformatf(
+                "model: pins test %b scan %b clk %b busy %b si %h, model %b %b %b %b %h",
+                test_mode,
+                scan_en,
+                clk_en,
+                dat_busy,
+                chain_si,
+                out.test_mode,
+                out.scan_en,
+                out.clk_en,
+                out.dat_busy,
+                si
+                ));
+    if (out_of_reset == 2'b11 && !out.dat_tdo_unknown && dat_tdo !== out.dat_tdo)
+      pin_error($sformatf("model: o_dat_tdo %b, model %b", dat_tdo, out.dat_tdo));
+  endfunction
 
   function automatic bit model_ready(longint t);
     return model != null && t >= model.now;
@@ -963,10 +978,6 @@ module tb_lbist
   function automatic void model_cycle();
     if (model == null) return;
     if (!rst_n && cycle >= model.now) model.reset(cycle);
-    if (awake_now() != model_awake && cycle > model.now) begin
-      model.set_awake(awake_now(), cycle);
-      model_awake = awake_now();
-    end
     if (cycle == model_loaded_cycle && model_loaded != null)
       model_compare_domain(model_loaded, "load");
   endfunction
@@ -995,11 +1006,13 @@ module tb_lbist
   function automatic void model_capture(logic [CTL_BITS-1:0] expected,
                                         logic [CTL_BITS-1:0] compared);
     logic [CTL_BITS-1:0] word;
+    model_compared = '0;
     if (!model_ready(capture_cycle)) return;
     word = model.capture(capture_cycle);
     checked_model_captures++;
     if (model.read_field == LBM_FIELD_SIGNATURE) compared[31:0] &= ~model.signature_unknown;
-    if (model.read_field == LBM_FIELD_SIGNATURE && model_differs) compared[31:0] = '0;
+    model_word = word;
+    model_compared = compared;
     if (((word ^ expected) & compared) != '0)
       error($sformatf(
             "model: capture in cycle %0d, model %s, testbench %s",
@@ -1032,9 +1045,12 @@ module tb_lbist
             ));
   endfunction
 
-  function automatic void model_data_plan(bit capture, int unsigned length, longint select_cycle);
-    longint update = select_cycle + capture + length + 1;
+  // an early commit has no select step of its own
+  function automatic void model_data_plan(bit capture, int unsigned length, longint select_cycle,
+                                          bit early);
+    longint update = select_cycle + !early + capture + length;
     model_update = -1;
+    if (model_plan_off) model_blind = 1'b1;
     if (model_plan_off || !model_ready(select_cycle)) return;
     model.data_commit(commit_bits, length, capture, update);
     model_update = update;
@@ -1043,7 +1059,7 @@ module tb_lbist
   // responses bit by bit, and the chain loads at the start of the window
   function automatic void model_data_done(int unsigned length);
     int unsigned wrong = 0;
-    if (model_update < 0 || model_differs) return;
+    if (model_update < 0) return;
     if (update_cycle != model_update) error("test: data commit off its planned cycles");
     for (int unsigned k = 0; k < length; k++) begin
       if (!model.bank_unknown[k]) checked_bank_bits++;
@@ -1096,14 +1112,15 @@ module tb_lbist
   endfunction
 
   function automatic void model_check_commit();
-    if (model == null || model_differs || model.now > cycle) return;
+    if (model == null || model.now > cycle) return;
     model.advance(cycle);
     model_compare_domain(model.domain, "after the window");
   endfunction
 
-  // reset and power; a control commit may start in the first cycle after the reset
+  // reset and power; a commit may start in the first cycle after the reset
   task automatic reset_companion(int unsigned cycles = 3, bit first_commit = 1'b0,
-                                 bit first_capture = 1'b1, logic [CTL_BITS-1:0] first_word = '0);
+                                 bit first_capture = 1'b1, logic [CTL_BITS-1:0] first_word = '0,
+                                 int unsigned first_length = CTL_BITS, bit first_data = 1'b0);
     int unsigned ticket;
     if (model != null) wait_until(model.now);
     @(posedge clk);
@@ -1114,7 +1131,7 @@ module tb_lbist
     ctl.reset();
     plan.delete();
     steady = CYCLE_IDLE;
-    loose_until = -1;
+    halt_cycle = -1;
     gen = '0;
     gen_known = 1'b1;
     gen_next.delete();
@@ -1122,16 +1139,16 @@ module tb_lbist
     gen_before = '0;
     gen_reg_known = 1'b1;
     gen_before_known = 1'b1;
-    gen_alternative_valid = 1'b0;
-    model_differs = 1'b0;
     bist_mode = 1'b0;
     gen_for_shift.delete();
     chain_shift_due.delete();
     loads.delete();
     chain_shifts = 0;
-    scan_count   = 0;
+    scan_count = 0;
+    commit_counting = 1'b0;
+    model_blind = 1'b0;
     if (first_commit)
-      ticket = commit_push(1'b0, first_capture, CTL_BITS, first_word, cycle + 1, 1'b1);
+      ticket = commit_push(first_data, first_capture, first_length, first_word, cycle + 1, 1'b1);
     @(posedge clk);
     #0.5;
     rst_n = 1'b1;
@@ -1139,20 +1156,37 @@ module tb_lbist
     if (first_commit) commit_wait(ticket);
   endtask
 
-  task automatic set_power(bit good, bit wake, bit settle = 1'b1);
+  // a change of the power inputs in cycle `at`, or in the next cycle the model allows; a fall
+  // in test mode aborts two cycles later, in cycle a
+  task automatic set_power(bit good, bit wake, bit settle = 1'b1, longint at = -1);
     bit was_awake = awake_in;
-    if (model != null) wait_until(model.now + 1);
+    if (at >= 0) begin
+      if (power_told != at) power_tell(good && wake, at);
+      wait_until(at - 1);
+    end else if (model != null) begin
+      wait_until(model.now + 1);
+    end
     @(posedge clk);
     #3;
+    if (at >= 0 && cycle != at) error($sformatf("test: power change in cycle %0d, not %0d", cycle, at));
     pwr_good = good;
     wake_req = wake;
-    if (awake_in != was_awake) awake_changed = cycle;
-    if (was_awake && !awake_in) power_fell = cycle;
-    if (settle) begin
-      wait_cycles(SYNC_MARGIN + 1);
-      if (loose_until >= cycle) wait_until(loose_until + 1);
+    if ((good && wake) != was_awake) begin
+      awake_changed = cycle;
+      if (model != null && power_told != cycle) void'(model.power_input(good && wake, cycle));
+      if (!(good && wake)) begin
+        power_fell = cycle;
+        abort_due  = cycle + 2;
+      end
     end
+    if (settle) wait_cycles(SYNC_MARGIN + 1);
   endtask
+
+  // the model learns of a power change ahead of it, for a data commit planned across it
+  function automatic void power_tell(bit awake, longint at);
+    if (model != null && awake != awake_in) void'(model.power_input(awake, at));
+    power_told = at;
+  endfunction
 
   // domain: chain 0 as long as the chain length field, the others mixed
   task automatic setup_domain(int unsigned length, int unsigned seed);
@@ -1312,6 +1346,22 @@ module tb_lbist
 
   initial begin
     wait (started);
+    if (test_name == "unit_lbist_reset_first") begin
+      test_reset_first();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_reset_data") begin
+      test_reset_data();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
+    wait (started);
     if (test_name == "unit_lbist_random") begin
       test_random();
       finished = 1'b1;
@@ -1335,6 +1385,8 @@ module tb_lbist
         "unit_lbist_stop",
         "unit_lbist_power",
         "unit_lbist_reset_run",
+        "unit_lbist_reset_first",
+        "unit_lbist_reset_data",
         "unit_lbist_random"
     };
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_lbist_reset_values";
@@ -1350,9 +1402,10 @@ module tb_lbist
     started = 1'b1;
     wait (finished);
     note($sformatf(
-         "checked %0d control captures (%0d against the model), %0d chain shifts, %0d bank bits and %0d cells against the model",
+         "checked %0d control captures (%0d against the model), %0d cycles of pins against the model, %0d chain shifts, %0d bank bits and %0d cells against the model",
          checked_captures,
          checked_model_captures,
+         checked_model_cycles,
          checked_shifts,
          checked_bank_bits,
          checked_cells

@@ -102,8 +102,6 @@ package tb_lbist_pkg;
     logic [15:0] pattern_count;
     logic [12:0] shift_count;
 
-    // a window that may or may not have been counted before an abort took effect
-    bit pattern_count_loose;
     // a signature read is compared only once the last chain shift has settled
     longint signature_settled;
 
@@ -120,7 +118,6 @@ package tb_lbist_pkg;
       signature = '0;
       pattern_count = '0;
       shift_count = '0;
-      pattern_count_loose = 1'b0;
       signature_settled = 0;
     endfunction
 

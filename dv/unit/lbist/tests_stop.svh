@@ -73,6 +73,15 @@ task automatic test_stop();
   op_at(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0, run_shifts[40]);
   read_results();
   wake_domain();
+
+  // EXIT with a generator step requested in its cycle: compressed mode shows G without it
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  op_at(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0, run_shifts[41] - 2);
+  read_results();
+  wake_domain();
+  ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+  status();
+  exit_and_wake();
   ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
   op_at(LBM_OP_EXIT, LBM_FIELD_SIGNATURE, '0, run_windows[0] + 4);
   read_results();
@@ -100,7 +109,9 @@ task automatic test_stop();
   exit_and_wake();
 endtask
 
-// each power input alone falls in each state
+// each power input alone falls in each state, in BIST with a generator step requested in the
+// abort cycle or a chain shift in it, and in SCAN with a data shift in it; compressed mode then
+// shows the generator
 task automatic test_power();
   int unsigned states[6] = '{
       LBM_STATE_IDLE,
@@ -110,24 +121,40 @@ task automatic test_power();
       LBM_STATE_DONE,
       LBM_STATE_STOPPED
   };
+  int unsigned bits = 8 + 24 + DEPTH;
   longint target;
+  longint at;
+  int ticket;
   start_up(24, 23);
   stop_config();
 
   foreach (states[s]) begin
     for (int unsigned input_index = 0; input_index < 2; input_index++) begin
       bit held_before;
+      bit good = input_index != 0;
+      bit wake = input_index == 0;
       enter_state(states[s], target);
-      if (target >= 0) wait_until(target);
+      at = target;
+      ticket = -1;
+      if (states[s] == LBM_STATE_BIST) at = target - 4 + 2 * input_index;
+      if (states[s] == LBM_STATE_SCAN) begin
+        scan_pattern(bits);
+        wait_cycles(12);
+        at = cycle + 24;
+        power_tell(1'b0, at);
+        ticket = commit_push(1'b1, input_index == 0, bits, '0, cycle + 4);
+      end
+      set_power(good, wake, 1'b1, at);
       note($sformatf(
-           "%s falls in %s",
+           "%s fell in cycle %0d in %s",
            input_index == 0 ? "i_pwr_good" : "i_wake_req",
+           power_fell,
            state_name(
-               expect_at(cycle).state
+               expect_at(power_fell + 2).state
            )
            ));
-      held_before = expect_at(cycle).test_mode;
-      set_power(input_index != 0, input_index == 0);
+      held_before = expect_at(power_fell + 2).test_mode;
+      if (ticket >= 0) commit_wait(ticket);
       read_results();
 
       // not awake: starts and writes refused, STOP and EXIT taken
@@ -143,6 +170,9 @@ task automatic test_power();
       set_power(1'b1, 1'b1);
       if (u_domain.held_reset) error("domain still held after the wake");
       status();
+      ctl_op(LBM_OP_START_SCAN, LBM_FIELD_SIGNATURE, '0);
+      read_results();
+      model_check_signature();
     end
   end
 endtask
@@ -196,6 +226,133 @@ task automatic test_reset_run();
   wait_until(run_done + 2);
   read_results();
   model_check_signature();
+endtask
+
+// a control commit whose 40 shifts end as the reset begins, its update cut by the reset; the
+// word is chosen so that the 39 shifts taken leave WRITE PATTERNS 10 in the shift register
+task automatic shifted_then_reset(int unsigned cycles, bit first_commit, bit first_capture,
+                                  logic [CTL_BITS-1:0] first_word, int unsigned first_length);
+  logic [CTL_BITS-1:0] left = ctl_word(LBM_OP_WRITE, LBM_FIELD_PATTERNS, 32'd10);
+  longint t = cycle + 50;
+  int unsigned cut_before = commits_cut;
+  void'(commit_push(1'b0, 1'b1, CTL_BITS, left >> 1, t - 40));
+  wait_until(t);
+  reset_companion(cycles, first_commit, first_capture, first_word, first_length);
+  if (commits_cut != cut_before + 1) error("test: control commit not cut by the reset");
+endtask
+
+// reads after an update in the first cycle after reset: SEED, STATUS, then PATTERNS
+task automatic read_seed_status();
+  ctl_commit(LBM_OP_NOP, LBM_FIELD_STATUS, '0);
+  ctl_commit(LBM_OP_NOP, LBM_FIELD_PATTERNS, '0);
+  ctl_commit(LBM_OP_NOP, LBM_FIELD_SEED, '0);
+endtask
+
+// the first cycle after reset: an update alone acts on the cleared shift register, so it is
+// NOP on SEED; a capture there; a WRITE whose first shift is there; each after a reset in IDLE
+// and after one in mid-traffic
+task automatic test_reset_first();
+  longint target;
+  start_up(24, 27);
+  stop_config();
+
+  // from IDLE, the last word shifted names PATTERNS
+  ctl_commit(LBM_OP_NOP, LBM_FIELD_PATTERNS, '0);
+  wait_cycles(10);
+  reset_companion(3, 1'b1, 1'b0, '0, 0);
+  read_seed_status();
+  reset_companion(1, 1'b1, 1'b0, '0, 0);
+  read_seed_status();
+
+  // a WRITE shifted in and cut by the reset, with nothing else going, then in mid-run
+  shifted_then_reset(3, 1'b1, 1'b0, '0, 0);
+  read_seed_status();
+  stop_config();
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  shifted_then_reset(4, 1'b1, 1'b0, '0, 0);
+  read_seed_status();
+  wake_domain();
+
+  // a capture in the first cycle, and a WRITE whose first shift is there, from IDLE
+  reset_at(cycle + 5, 1'b1, 32'd13);
+  reset_at(cycle + 5, 1'b0, 32'd14);
+
+  // the same in mid-run and after a cut control commit
+  stop_config();
+  enter_state(LBM_STATE_WINDOW, target);
+  reset_at(target, 1'b1, 32'd15);
+  wake_domain();
+  stop_config();
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  shifted_then_reset(2, 1'b1, 1'b0, ctl_word(LBM_OP_WRITE, LBM_FIELD_PATTERNS, 32'd16), CTL_BITS);
+  if (ctl.field_value[LBM_FIELD_PATTERNS] != 32'd16) error("test: first write not predicted");
+  status();
+  status();
+  wake_domain();
+
+  // a whole run afterwards
+  stop_config();
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  wait_until(run_done + 2);
+  read_results();
+  model_check_signature();
+endtask
+
+// compressed mode after a reset: G as reset and the shift count clear show that no data shift
+// of an ignored commit was taken
+task automatic scan_after_reset();
+  ctl_commit(LBM_OP_NOP, LBM_FIELD_STATUS, '0);
+  ctl_commit(LBM_OP_NOP, LBM_FIELD_STATUS, '0);
+  if (ctl.shift_count != 0) error("test: shift count predicted after reset");
+  ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+  status();
+  scan_pattern(8 + 24 + DEPTH, 1'b0);
+  model_check_commit();
+  status();
+  exit_and_wake();
+endtask
+
+// data commits that meet the reset: one driven on through a reset in mid-shift, and one from
+// the first cycle after reset, which meets a high busy bit, each after a reset in IDLE or
+// in mid-traffic
+task automatic test_reset_data();
+  int unsigned bits = 8 + 24 + DEPTH;
+  int unsigned ticket;
+  int unsigned cut_before;
+  start_up(24, 29);
+  stop_config();
+
+  // through a reset in mid-shift, with the hub's select held on
+  ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+  scan_pattern(bits);
+  model_plan_off = 1'b1;
+  ticket = commit_push(1'b1, 1'b1, bits, '0, cycle + 4, 1'b0, -1, 1'b1);
+  wait_until(cycle + 20);
+  model_plan_off = 1'b0;
+  reset_companion(3);
+  commit_wait(ticket);
+  wake_domain();
+  scan_after_reset();
+
+  // from the first cycle after a reset in IDLE, with and without capture
+  reset_companion(3, 1'b1, 1'b1, '0, bits, 1'b1);
+  scan_after_reset();
+  reset_companion(1, 1'b1, 1'b0, '0, bits, 1'b1);
+  scan_after_reset();
+
+  // from the first cycle after a reset that cut a data commit in mid-shift
+  ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+  scan_pattern(bits);
+  cut_before = commits_cut;
+  model_plan_off = 1'b1;
+  ticket = commit_push(1'b1, 1'b1, bits, '0, cycle + 4);
+  wait_until(cycle + 20);
+  model_plan_off = 1'b0;
+  reset_companion(3, 1'b1, 1'b1, '0, bits, 1'b1);
+  commit_wait(ticket);
+  if (commits_cut != cut_before + 1) error("test: data commit not cut by the reset");
+  wake_domain();
+  scan_after_reset();
 endtask
 
 // random ops, data commits, power falls and resets at random cycles, all predicted

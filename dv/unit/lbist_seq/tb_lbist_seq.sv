@@ -142,11 +142,13 @@ module tb_lbist_seq;
     checked++;
     compare_bit("gen_load", gen_load, e.load);
     compare_bit("misr_clear", misr_clear, e.load);
-    // generator controls in a halt cycle are not specified
+    // in a halt cycle the generator takes no step, and its other controls are not specified
     if (e.comb_known) begin
       compare_bit("gen_clear", gen_clear, e.clear);
       compare_bit("gen_inject", gen_inject, e.inject);
       compare_bit("gen_step", gen_step, e.step);
+    end else begin
+      compare_bit("gen_step in the halt cycle", gen_step, 1'b0);
     end
     if (!e.regs) return;
     compare_bit("test_mode", test_mode, e.test_mode);
@@ -520,13 +522,13 @@ module tb_lbist_seq;
     rst_n = 1'b0;
     @(posedge clk);
     @(negedge clk);
-    if (test_mode || scan_en || clk_en || dat_busy || state != STATE_IDLE || misr_take
+    if (test_mode || scan_en || clk_en || !dat_busy || state != STATE_IDLE || misr_take
         || pattern_count != '0 || length_error) begin
-      fail("outputs not low in reset");
+      fail("outputs in reset: busy not high or another output not low");
     end
     @(negedge clk);
     rst_n = 1'b1;
-    if (dat_busy) fail("busy not low as reset ends");
+    if (!dat_busy) fail("busy not high as reset ends");
     @(negedge clk);
     if (!dat_busy || state != STATE_IDLE || test_mode) fail("state after reset");
   endtask
