@@ -271,7 +271,8 @@ Testbenches
        run and compressed patterns planned by the reference model are
        replayed into the domain, and the signature, the chain inputs and the
        bank bits are recomputed from the domain's own chain outputs. The
-       control register is checked against values worked out from the
+       control register, and the pins and generator around a STOP, an EXIT
+       and a power abort, are checked against values worked out from the
        specification.
    * - ``tb_lbist``
      - ``sbr_lbist`` at 1, 32, 40 and 64 chains, with ``sbr_domain`` on its
@@ -282,9 +283,9 @@ Testbenches
        cycle from the specification's formulas, and a scoreboard recomputes
        the chain inputs, the data segment's bit and the MISR from the
        domain's own chain outputs. The control register is predicted from
-       the specification, and captures, results, signatures, bank bits and
-       loaded cells are also checked against ``sbr_lbist_model_pkg``. The
-       tests are listed below.
+       the specification. The pins of every cycle, captures, results,
+       signatures, bank bits and loaded cells are also checked against
+       ``sbr_lbist_model_pkg``. The tests are listed below.
    * - ``tb_chain``
      - three ``sbr_top`` hubs (HUB_ID 1, 2, 3)
      - Tester model, wire models, APB master per hub, segment models, SRAM
@@ -394,12 +395,22 @@ Where the specification leaves a choice, the model makes these:
   starts again from zero.
 - PATTERN_COUNT holds the new count from cycle r + 1 of a window, as the
   specification says.
-- After STOP in cycle v, the MISR steps of chain shifts up to cycle v still
-  complete. A generator step requested in cycle v itself is not taken, as the
-  specification says.
 - The MISR step of a chain shift in cycle c is seen from cycle c + 2.
-- A fall of the domain's power in test mode drops test mode in the cycle the
-  model is told of it, although the companion may take up to 64 cycles.
+- A data capture in the cycle of a power abort still clears G. A data
+  commit's update in that cycle still checks the shift count and may set the
+  length error flag, but starts no window. A data shift in that cycle is not
+  counted in STATUS, because it is not taken.
+
+A test tells the model of a power change with ``power_input(awake, cycle)``,
+where cycle is the one in which the power input changes at the synchronizer,
+away from its edges, and awake is the state of both inputs after it. The
+synchronized value holds from cycle + 2. A fall while test mode is high aborts
+in that cycle a, as the specification states, and the return value is a.
+``set_awake(awake, cycle)`` serves a testbench that sees the abort at the
+pins. It sets the synchronized value from that cycle and aborts in the cycle
+before it, so test mode is low from the given cycle. In the cycle of a STOP,
+an EXIT or an abort the model takes neither a generator step nor a data
+shift.
 
 Logic BIST companion tests
 --------------------------
@@ -409,12 +420,23 @@ with the tops ``tb_lbist_1``, ``tb_lbist_32``, ``tb_lbist_40`` and
 ``tb_lbist_64``. Its entries start the companion from random values
 (``start=random module=sbr_lbist``). Every cycle is checked against the
 prediction: ``o_test_mode``, ``o_scan_en``, ``o_clk_en`` and ``o_dat_busy``,
-every output low from the first reset edge, ``o_chain_si`` equal to the
-phase shifter of the generator of the cycle before in test mode and low
-outside it, ``o_dat_tdo`` equal to the compacted chain outputs of two cycles
-before, and ``o_scan_en`` steady in every cycle with ``o_clk_en`` high. At the
-first pulse of every window the domain's cells are compared with the chain
-inputs of the load.
+every output low and ``o_dat_busy`` high from the first reset edge,
+``o_chain_si`` equal to the phase shifter of the generator of the cycle
+before in test mode and low outside it, ``o_dat_tdo`` equal to the compacted
+chain outputs of two cycles before, and ``o_scan_en`` steady in every cycle
+with ``o_clk_en`` high. The same pins are compared with the reference model
+in every cycle. At the first pulse of every window the domain's cells are
+compared with the chain inputs of the load.
+
+STOP, EXIT and a power abort are predicted at their exact cycle. A power
+input is driven low 3 ns after a rising edge, in cycle f, so the abort acts
+in cycle a = f + 2 and the outputs toward the domain are low from a + 1. In
+cycle a itself the pins keep the prediction of the run, and no generator step
+requested in a and no data shift in a is taken. The generator, the
+signature, PATTERN_COUNT, the shift count and every control capture stay
+checked after a halt. The generator shows on ``o_chain_si`` in STOPPED, and
+after an EXIT or an abort the tests enter compressed mode, which keeps G, to
+show it.
 
 .. list-table::
    :header-rows: 1
@@ -466,17 +488,31 @@ inputs of the load.
      - the next commit decided at each offset 1 to 10 after an update, in
        three window shapes, refused or run whole
    * - ``unit_lbist_stop``
-     - STOP on a shift, between shifts and in each part of a window, EXIT in
-       a shift group and a window, and a commit without capture continuing
-       the generator after DONE and after a STOP
+     - STOP on a shift, between shifts (with a generator step requested in
+       the op's cycle) and in each part of a window, EXIT in a shift group,
+       with a step requested in its cycle, and in a window, and a commit
+       without capture continuing the generator after DONE and after a STOP
    * - ``unit_lbist_power``
-     - each power input alone falling in every state, the other one in
-       ABORTED, and starts and writes refused while the domain is not awake
+     - each power input alone falling in every state, in BIST with a step
+       requested in cycle a or a chain shift in it, in SCAN with a data shift
+       in it, the other input in ABORTED, starts and writes refused while
+       the domain is not awake, and the generator and signature afterwards
    * - ``unit_lbist_reset_run``
      - a reset in BIST, WINDOW, DONE, STOPPED and inside a data commit, a
        control commit whose capture or first shift is in the first cycle
        after reset, the fields afterwards, the domain held in reset, and a
        whole run after it
+   * - ``unit_lbist_reset_first``
+     - an update alone in the first cycle after reset, after a reset in IDLE
+       and after one that cut a control commit holding WRITE in the shift
+       register, in IDLE and in mid-run, each followed by reads of SEED,
+       STATUS and PATTERNS. A capture, and a WRITE whose first shift is in
+       that cycle, after a reset in IDLE, in a window and after a cut commit
+   * - ``unit_lbist_reset_data``
+     - a data commit driven on through a reset in mid-shift, and data commits
+       with and without capture from the first cycle after a reset in IDLE
+       and after a reset that cut a data commit, each ignored. STATUS and G
+       in compressed mode afterwards show that no shift was taken
    * - ``unit_lbist_random_1`` to ``_3``
      - 200 random actions each: writes of any field and value, starts, STOP,
        EXIT, NOP and unassigned ops at random cycles, patterns of random
@@ -487,17 +523,11 @@ inputs of the load.
        ``unit_lbist_c64_*``
      - the tests of their names at the other sizes
 
-The specification now says that a generator step requested in the update
-cycle of a STOP or EXIT is not taken, and the model follows it. The
-testbench's own prediction still allows both values of the generator until
-the chain inputs show one, prints which, and after the reading without the
-step leaves the model's signature, bank bits and cells unchecked until the
-next START_BIST or reset. The same holds after a power abort, because the
-model drops test mode in the cycle a power fall reaches it while the
-companion may take up to 64 cycles. Making the testbench's prediction strict
-is left open. An update in the first cycle after reset is not
-tested, because the contents of the control shift register after reset are
-not specified.
+In the data segment tests the testbench drives commits that the hub would
+refuse, against a high busy bit, to show that the companion ignores them.
+That the hub answers BUSY to a commit naming a segment whose ``i_seg_busy``
+bit is high when it decides is shown by ``unit_engine`` (its segment busy
+part).
 
 Link port tests
 ---------------

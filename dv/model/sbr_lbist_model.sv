@@ -930,7 +930,7 @@ package sbr_lbist_model_pkg;
             commit_open = 1;
             if (shift_count >= fields.warmup) chain_shift_due[t+2] = 1;
             generator = lbm_gen_step(generator_now, hub_bit[t]);
-            stepped = 1;
+            stepped   = 1;
             shift_count++;
           end
           default: begin

@@ -615,10 +615,9 @@ module tb_lbist
     end
   end
 
-  function automatic int unsigned commit_push(bit data, bit capture, int unsigned length,
-                                              logic [CTL_BITS-1:0] word, longint select_cycle = -1,
-                                              bit early = 1'b0, int expect_result = -1,
-                                              bit keep = 1'b0);
+  function automatic int unsigned commit_push(
+      bit data, bit capture, int unsigned length, logic [CTL_BITS-1:0] word,
+      longint select_cycle = -1, bit early = 1'b0, int expect_result = -1, bit keep = 1'b0);
     request_t r;
     r.data = data;
     r.capture = capture;
@@ -946,7 +945,7 @@ module tb_lbist
     while (model.trace.first(t) && t < cycle) model.trace.delete(t);
     if (model_blind || !model.trace.exists(cycle)) return;
     out = model.trace[cycle];
-    si = out.chain_si[NUM_CHAINS-1:0];
+    si  = out.chain_si[NUM_CHAINS-1:0];
     checked_model_cycles++;
     if (test_mode !== out.test_mode || scan_en !== out.scan_en || clk_en !== out.clk_en ||
         dat_busy !== out.dat_busy || chain_si !== si)
@@ -1131,6 +1130,7 @@ module tb_lbist
     ctl.reset();
     plan.delete();
     steady = CYCLE_IDLE;
+    window_ended = 1'b0;
     halt_cycle = -1;
     gen = '0;
     gen_known = 1'b1;
@@ -1168,7 +1168,8 @@ module tb_lbist
     end
     @(posedge clk);
     #3;
-    if (at >= 0 && cycle != at) error($sformatf("test: power change in cycle %0d, not %0d", cycle, at));
+    if (at >= 0 && cycle != at)
+      error($sformatf("test: power change in cycle %0d, not %0d", cycle, at));
     pwr_good = good;
     wake_req = wake;
     if ((good && wake) != was_awake) begin

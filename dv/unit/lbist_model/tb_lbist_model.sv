@@ -759,7 +759,7 @@ module tb_lbist_model;
     expect_pins(v + 3, 1, 1, 1, 1, steps_from(seed, 1), "STOP, first shift");
     expect_pins(v + 4, 1, 1, 1, 1, steps_from(seed, 2), "STOP, shift in the op's cycle");
     for (longint t = v + 5; t <= v + 8; t++)
-    expect_pins(t, 1, 0, 0, 1, steps_from(seed, 3), "STOPPED");
+      expect_pins(t, 1, 0, 0, 1, steps_from(seed, 3), "STOPPED");
     expect_capture(v + 8, LBM_STATE_STOPPED, LBM_RESULT_OK, 0, 0, "STOPPED");
 
     // EXIT in v + 3, then START_SCAN shows the generator on the chain inputs
@@ -782,8 +782,9 @@ module tb_lbist_model;
     if (a != v + 4) fail($sformatf("abort in cycle %0d, expected %0d", a, v + 4));
     expect_op(LBM_OP_NOP, LBM_FIELD_SEED, 0, LBM_RESULT_OK, "NOP before the abort");
     expect_capture(a, LBM_STATE_BIST, LBM_RESULT_OK, 0, seed, "state in cycle a");
-    if (companion.update(lbm_ctl_word(LBM_OP_START_SCAN, LBM_FIELD_SIGNATURE, 0), a) !=
-        LBM_RESULT_BUSY)
+    if (companion.update(
+            lbm_ctl_word(LBM_OP_START_SCAN, LBM_FIELD_SIGNATURE, 0), a
+        ) != LBM_RESULT_BUSY)
       fail("START_SCAN in cycle a not BUSY");
     expect_capture(a + 1, LBM_STATE_ABORTED, LBM_RESULT_BUSY, 0, 0, "ABORTED from a + 1");
     companion.advance(a + 6);
