@@ -517,8 +517,8 @@ show it.
      - 200 random actions each: writes of any field and value, starts, STOP,
        EXIT, NOP and unassigned ops at random cycles, patterns of random
        length with and without capture, data commits against a high busy bit,
-       a fall of either power input, and resets with a control commit in the
-       first cycle after them
+       a fall of either power input, and resets followed in their first
+       cycle by nothing, a WRITE, an update alone or a data commit
    * - ``unit_lbist_c1_*``, ``unit_lbist_c32_mask``, ``unit_lbist_c40_*``,
        ``unit_lbist_c64_*``
      - the tests of their names at the other sizes

@@ -433,9 +433,18 @@ task automatic random_action();
     wait_cycles($urandom_range(100));
     set_power(1'b1, 1'b1);
   end else if (pick < 88) begin
+    // in the first cycle after the reset: nothing, a WRITE, an update alone or a data commit
+    int unsigned first = $urandom_range(3);
+    int unsigned cycles = 1 + $urandom_range(4);
     wait_cycles($urandom_range(200));
-    reset_companion(1 + $urandom_range(4), $urandom_range(1), $urandom_range(1), ctl_word(
-                    LBM_OP_WRITE, LBM_FIELD_SEED, $urandom | 1));
+    case (first)
+      0: reset_companion(cycles);
+      1:
+      reset_companion(cycles, 1'b1, $urandom_range(1), ctl_word(
+                      LBM_OP_WRITE, LBM_FIELD_SEED, $urandom | 1));
+      2: reset_companion(cycles, 1'b1, 1'b0, '0, 0);
+      default: reset_companion(cycles, 1'b1, $urandom_range(1), '0, 1 + $urandom_range(60), 1'b1);
+    endcase
   end else begin
     wait_cycles($urandom_range(300));
   end
