@@ -891,6 +891,7 @@ package sbr_lbist_model_pkg;
       int unsigned shift_count_now = shift_count;
       bit stepped = 0;
       bit halt = 0;
+      bit abort = (!awake || abort_at.exists(t)) && mode != MODE_IDLE;
 
       // domain edge, with the chain outputs that stood before it
       for (int unsigned c = 0; c < num_chains; c++) begin
@@ -917,8 +918,8 @@ package sbr_lbist_model_pkg;
       sample = so;
       sample_unknown = so_unknown;
 
-      // data segment, ignored while busy
-      if (event_kind != 0 && mode == MODE_SCAN && !dat_busy) begin
+      // data segment, ignored while busy and in the cycle of a power abort
+      if (event_kind != 0 && mode == MODE_SCAN && !dat_busy && !abort) begin
         case (event_kind)
           EVENT_CAPTURE: begin
             generator   = '0;
@@ -959,7 +960,7 @@ package sbr_lbist_model_pkg;
         apply_op(op_word[t]);
         op_word.delete(t);
       end
-      if ((!awake || abort_at.exists(t)) && mode != MODE_IDLE) begin
+      if (abort && mode != MODE_IDLE) begin
         end_activity(MODE_IDLE, LBM_STATE_ABORTED);
         halt = 1;
       end
