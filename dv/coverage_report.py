@@ -48,7 +48,7 @@ def run(test, folder, data, log, timeout):
         data.unlink()
     try:
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout,
-                                env=dict(os.environ, **start_environment(test, "sbr_top")))
+                                env=dict(os.environ, **start_environment(test, test.get("module") or "sbr_top")))
         output, code = result.stdout + result.stderr, result.returncode
     except subprocess.TimeoutExpired:
         output, code = f"wall-clock time-out after {timeout} s\n", -1
@@ -182,7 +182,18 @@ def source_line(file, line):
         return ""
 
 
-def report(points, exclusions, threshold, out, reached):
+def required_points(paths):
+    # every labelled cover property of these files must be reached
+    labels = []
+    for path in paths:
+        names = re.findall(r"^\s*(c_\w+)\s*:\s*$", (ROOT / path).read_text(), re.M)
+        if not names:
+            sys.exit(f"coverage: no cover property in {path}")
+        labels += [(path, name) for name in names]
+    return labels
+
+
+def report(points, exclusions, threshold, out, reached, required):
     # a point stands for its module, whichever instance or test hit it
     lines = collections.defaultdict(lambda: collections.defaultdict(int))
     branches = collections.defaultdict(lambda: collections.defaultdict(int))
@@ -243,6 +254,15 @@ def report(points, exclusions, threshold, out, reached):
     (out / "summary.txt").write_text("\n".join(text) + "\n")
 
     failed = []
+    counts = collections.defaultdict(int)
+    for point in points:
+        if point.get("page", "").startswith(COVER_PAGES):
+            counts[(point.get("f", ""), point.get("o", ""))] += point["count"]
+    for path, name in required:
+        if (path, name) not in counts:
+            failed.append(f"cover point {name} of {path} not in the coverage data")
+        elif not counts[(path, name)]:
+            failed.append(f"cover point {name} of {path} not reached")
     if not totals[1] and not totals[3]:
         failed.append("no RTL coverage data")
     elif percent(totals[0], totals[1]) < threshold:
@@ -263,7 +283,10 @@ def main():
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--extra", action="append", default=[], help="TOP=FILE added to that testbench's build, * for every one")
     parser.add_argument("--skip", action="append", default=[], help="test left out of the run, by name")
+    parser.add_argument("--only", help="run only the tests whose names match this expression")
     parser.add_argument("--report-only", action="store_true", help="merge and report the data already there")
+    parser.add_argument("--require", action="append", default=[],
+                        help="cover point file whose every point must be reached")
     options = parser.parse_args()
 
     out = ROOT / options.build
@@ -273,6 +296,8 @@ def main():
         tests = []
         for path in options.list or ["dv/tests/cases/regression.list"]:
             tests += read_list(ROOT / path)
+        if options.only:
+            tests = [test for test in tests if re.search(options.only, test["name"])]
         unknown = sorted(set(options.skip) - {test["name"] for test in tests})
         if unknown:
             sys.exit(f"coverage: skipped tests not in the list: {', '.join(unknown)}")
@@ -311,7 +336,7 @@ def main():
                     "--annotate-points", str(rtl)], cwd=ROOT, capture_output=True)
 
     failed += report(read_points(merged), read_exclusions(ROOT / options.exclusions), options.threshold, out,
-                     cover_tests(datas))
+                     cover_tests(datas), required_points(options.require))
     for reason in failed:
         print(f"coverage: FAILED: {reason}")
     if not failed:
