@@ -397,7 +397,7 @@ module tb_lbist
   always @(negedge clk) begin
     cycle_t e;
     if (reset_edge) begin
-      if (ctl_tdo !== 1'b0 || dat_tdo !== 1'b0 || dat_busy !== 1'b0 || test_mode !== 1'b0 ||
+      if (ctl_tdo !== 1'b0 || dat_tdo !== 1'b0 || dat_busy !== 1'b1 || test_mode !== 1'b0 ||
           scan_en !== 1'b0 || clk_en !== 1'b0 || chain_si !== '0)
         pin_error($sformatf(
                   "outputs in reset: ctl_tdo %b dat_tdo %b busy %b test %b scan %b clk %b si %h",
@@ -1318,6 +1318,8 @@ module tb_lbist
     end
   end
 
+  `include "tests_cover.svh"
+
   initial begin
     int unsigned seed;
     string names[$] = '{
@@ -1337,6 +1339,7 @@ module tb_lbist
         "unit_lbist_reset_run",
         "unit_lbist_random"
     };
+    names = {names, cover_names};
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_lbist_reset_values";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     trace = $test$plusargs("trace");
