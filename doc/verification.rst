@@ -486,6 +486,29 @@ inputs of the load.
    * - ``unit_lbist_c1_*``, ``unit_lbist_c32_mask``, ``unit_lbist_c40_*``,
        ``unit_lbist_c64_*``
      - the tests of their names at the other sizes
+   * - ``unit_lbist_cover_stop``
+     - STOP with its update in each phase of a run: a load cycle with a
+       generator step and one without, the drain before a window and before
+       DONE, settle, pulse, recover, the last window cycle r and the cycle
+       before DONE, each followed by the status and the signature against
+       the model
+   * - ``unit_lbist_cover_power``
+     - a fall of one power input placed so that the abort acts in each of
+       those phases, and in compressed mode between commits, in the cycle
+       after a data commit's update and in its window. The
+       test checks the pins toward the domain in cycle a against the
+       prediction and low from cycle a + 1 to a + 4
+   * - ``unit_lbist_cover_scan_abort``
+     - a power abort in the first, a middle and the last shift of a data
+       commit. It fails (``dv/tests/known_failures.list``), because the
+       testbench predicts the STATUS shift count from the commit before and
+       the model takes the shifts of the cut commit
+   * - ``unit_lbist_cover_order``
+     - a WRITE, a START_BIST and a START_SCAN with their update in cycle a of
+       a power abort, in BIST, WINDOW and SCAN, each expected BUSY. It fails
+       (``dv/tests/known_failures.list``). The companion answers BUSY, the
+       model NO_POWER, and the testbench flags every control update within
+       64 cycles of a power fall
 
 The specification now says that a generator step requested in the update
 cycle of a STOP or EXIT is not taken, and the model follows it. The
@@ -977,8 +1000,21 @@ the report.
 The target fails when the line or the branch figure of all RTL files together
 is below 90%, when a test fails or produces no coverage data (a failed
 assertion or ``$fatal`` ends the simulator before it writes the file), or
-when no data is produced at all. A test in ``dv/tests/known_failures.list`` is reported and does not
-fail the target.
+when no data is produced at all. It also fails when a cover point of a file
+named in ``COVERAGE_REQUIRED`` (``dv/coverage.mk``) was not reached or is
+missing from the data, for example because the testbench that holds its unit
+was not built with it. Only the companion's file
+``dv/cover/sbr_lbist_cover.sv`` is named there. The hub's points are reported
+without being required, because ``c_xoff_at_packet_end`` has not been reached.
+A test in ``dv/tests/known_failures.list`` is reported and does not fail the
+target.
+
+``COVERAGE_ONLY`` restricts a run to the tests whose names match a regular
+expression, and ``COVERAGE_TOPS`` to the testbenches that get the cover point
+files. The companion's own run is::
+
+   make coverage JOBS=2 COVERAGE_ONLY='^unit_lbist_(?!seq_|model_)' \
+     COVERAGE_TOPS='tb_lbist_1 tb_lbist_32 tb_lbist_40 tb_lbist_64'
 
 Exclusions are listed in ``dv/coverage_exclusions.txt``, one per line as the
 file, the line or range of lines and the reason. An exclusion removes those
@@ -1065,6 +1101,39 @@ token sum in ``sbr_credit.sv`` and the ``else`` arm after
    * - total
      - 1,414 of 1,414 (100.0%)
      - 728 of 730 (99.7%)
+
+The companion's figures below are from one run of the companion's command
+above, with the 39 entries of ``tb_lbist`` in the list. 37 passed, and
+``unit_lbist_cover_scan_abort`` and ``unit_lbist_cover_order`` failed as
+listed in ``dv/tests/known_failures.list``, so they gave no coverage data.
+No exclusion applies to the companion's files. The chain testbench was not
+part of this run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - file
+     - lines
+     - branches
+   * - ``sbr_lbist_cmp.sv``
+     - 18 of 18
+     - 5 of 5
+   * - ``sbr_lbist_ctrl.sv``
+     - 106 of 106
+     - 60 of 60
+   * - ``sbr_lbist_gen.sv``
+     - 19 of 19
+     - 12 of 12
+   * - ``sbr_lbist_seq.sv``
+     - 156 of 156
+     - 79 of 79
+   * - ``sbr_sync.sv``
+     - 7 of 7
+     - 2 of 2
+   * - total
+     - 306 of 306 (100.0%)
+     - 158 of 158 (100.0%)
 
 Six exclusions are listed. Five are the ``default`` arm of a state ``case``
 whose named states fill or bound the state register (``sbr_link_rx.sv``
@@ -1239,6 +1308,108 @@ says so.
        failure and fallback: ``unit_memctl_reload``. Expiry:
        ``unit_memctl_watchdog``, ``unit_memctl_power``. Power-off: every
        ``unit_memctl`` test. Start bit: ``unit_memctl_boot``
+
+Cover points of the companion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The companion's points are in ``dv/cover/sbr_lbist_cover.sv``, bound into
+``sbr_lbist_ctrl``, ``sbr_lbist_seq`` and ``sbr_lbist_cmp`` in the tops named
+in ``COVERAGE_LBIST_TOPS`` (``tb_lbist_1`` to ``tb_lbist_64`` and
+``tb_chain``). The file sets ``default_nettype none``, so a bind to a signal
+that is gone fails the build. Every one of its points must be reached
+(``COVERAGE_REQUIRED``). An op counts in its update cycle, a window shape in
+the last cycle r of the window, and a STOP or a power abort in the cycle v or
+a in which it acts. The phases are those of the sequencer (``seq_phase_e``),
+because the states alone do not tell a shift from the cycles around it.
+
+The last column gives the tests that reached each point in the companion's
+run of the previous section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - cover point
+     - measured by
+     - reached by
+   * - every op taken: NOP, WRITE, START_BIST, START_SCAN, STOP, EXIT
+     - ``c_op_*`` in ``sbr_lbist_ctrl``
+     - ``unit_lbist_ops``, ``unit_lbist_random_*`` and most others
+   * - BUSY and NO_POWER for each of WRITE, START_BIST and START_SCAN
+     - ``c_busy_*``, ``c_no_power_*``
+     - BUSY: ``unit_lbist_ops``, ``unit_lbist_random_*``. NO_POWER:
+       ``unit_lbist_ops``, ``unit_lbist_power``
+   * - RANGE for a configuration value, a read-only field, an absent field
+       and a mask bit of a missing chain, LENGTH, BAD_OP for ops 6 and 7
+     - ``c_range_value``, ``c_range_read_only``, ``c_range_absent``,
+       ``c_range_mask_chain``, ``c_length_start_scan``, ``c_bad_op_6``,
+       ``c_bad_op_7``
+     - RANGE: ``unit_lbist_fields`` at every size. LENGTH:
+       ``unit_lbist_ops``, ``unit_lbist_scan_length``. BAD_OP:
+       ``unit_lbist_ops``, ``unit_lbist_random_*``
+   * - order of the refusals: BUSY ahead of RANGE and LENGTH, NO_POWER ahead
+       of RANGE and LENGTH
+     - ``c_busy_over_range``, ``c_busy_over_length``,
+       ``c_no_power_over_range``, ``c_no_power_over_length``
+     - ``unit_lbist_ops``
+   * - BUSY ahead of NO_POWER, an op in cycle a of a power abort
+     - ``c_busy_over_no_power``
+     - not reached. ``unit_lbist_cover_order`` aims at it and is a known
+       failure, so ``make coverage`` fails on this point
+   * - both modes: a run to DONE, a window in each mode, a data shift in SCAN
+     - ``c_mode_bist_done``, ``c_mode_bist_window``,
+       ``c_mode_scan_window``, ``c_mode_scan_shift``
+     - ``unit_lbist_bist_*``, ``unit_lbist_window``, ``unit_lbist_scan*``
+       and the random tests
+   * - capture pulses N 1 to 4, interval I 1, 2, 4 and 8 with N of 2 or
+       more, settle S 0 to 7, each in a completed window
+     - ``c_pulses_*``, ``c_interval_*``, ``c_settle_*``
+     - ``unit_lbist_bist_signature``, ``unit_lbist_window``,
+       ``unit_lbist_scan`` and their other sizes
+   * - shift rate R 1, 2, 4 and 8, a group step followed by another of the
+       same group
+     - ``c_rate_1`` to ``c_rate_8``
+     - ``unit_lbist_bist_rates``, ``unit_lbist_bist_signature``
+   * - a one from a chain of 32 and up stepped into the MISR
+     - ``c_fold_high`` in ``sbr_lbist_cmp``
+     - ``unit_lbist_mask``, ``unit_lbist_c40_*`` and ``unit_lbist_c64_*``
+       (bist signature, random, mask)
+   * - MASK_LO and MASK_HI written with a set bit, and each keeping a one of
+       its masked chain out of a MISR step
+     - ``c_mask_lo_write``, ``c_mask_hi_write``, ``c_mask_lo_hides``,
+       ``c_mask_hi_hides``
+     - writes: ``unit_lbist_*fields``, ``unit_lbist_*mask``. Masking:
+       ``unit_lbist_mask``, ``unit_lbist_c32_mask``, ``unit_lbist_c64_mask``
+   * - STOP in every state: IDLE, BIST, WINDOW, SCAN, DONE, STOPPED, ABORTED
+     - ``c_stop_idle`` to ``c_stop_aborted``
+     - ``unit_lbist_ops``, ``unit_lbist_random_*``
+   * - STOP in every phase of a run: a load cycle with and without a
+       generator step, drain, finish, settle, pulse, recover, resume
+     - ``c_stop_load_on_shift``, ``c_stop_load_between``, ``c_stop_drain``,
+       ``c_stop_finish``, ``c_stop_settle``, ``c_stop_pulse``,
+       ``c_stop_recover``, ``c_stop_resume``
+     - ``unit_lbist_cover_stop`` every phase, ``unit_lbist_stop`` and
+       ``unit_lbist_ops`` some
+   * - power abort in every state with test mode: BIST, WINDOW, SCAN, DONE,
+       STOPPED
+     - ``c_abort_bist`` to ``c_abort_stopped``
+     - ``unit_lbist_power``, ``unit_lbist_random_*``,
+       ``unit_lbist_cover_power``
+   * - power abort in every phase of a run, in SCAN in the cycle after a
+       data commit's update and in a compressed-mode window
+     - ``c_abort_load_on_shift`` to ``c_abort_resume``,
+       ``c_abort_scan_drain``, ``c_abort_scan_window``
+     - ``unit_lbist_cover_power`` every one, ``unit_lbist_power`` and the
+       random tests some
+
+Some combinations have no point because the design or the hub rules them
+out. A power fall in IDLE or ABORTED changes nothing, because test mode is
+already low there. A STOP cannot act in the cycle after a data commit's
+update or inside a compressed-mode window, because the hub runs one commit
+at a time. In the testbench's hub timing the earliest control update after a
+data update in cycle u is in cycle u + 43, and the longest window ends in
+cycle u + 42 (S 7, N 4, I 8). A STOP in IDLE, DONE, STOPPED and ABORTED is
+covered although it changes nothing but the result.
 
 Mutants
 -------
