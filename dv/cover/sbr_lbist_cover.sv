@@ -1,5 +1,4 @@
-// cover points of the logic BIST companion, bound into its units; a bind to a signal that is
-// gone fails to build instead of creating an undriven net
+// a bind to a missing signal must fail the build rather than create an undriven net
 `default_nettype none
 
 module sbr_lbist_cover_ctrl
