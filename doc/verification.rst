@@ -1316,7 +1316,9 @@ The companion's points are in ``dv/cover/sbr_lbist_cover.sv``, bound into
 ``sbr_lbist_ctrl``, ``sbr_lbist_seq`` and ``sbr_lbist_cmp`` in the tops named
 in ``COVERAGE_LBIST_TOPS`` (``tb_lbist_1`` to ``tb_lbist_64`` and
 ``tb_chain``). The file sets ``default_nettype none``, so a bind to a signal
-that is gone fails the build. Every one of its points must be reached
+that is gone fails the build. The binds into the chain testbench have been
+elaborated by the second simulator, but no coverage build of the chain
+testbench has been run with them. Every one of its points must be reached
 (``COVERAGE_REQUIRED``). An op counts in its update cycle, a window shape in
 the last cycle r of the window, and a STOP or a power abort in the cycle v or
 a in which it acts. The phases are those of the sequencer (``seq_phase_e``),
