@@ -1369,6 +1369,8 @@ module tb_lbist
     end
   end
 
+  `include "tests_cover.svh"
+
   initial begin
     int unsigned seed;
     string names[$] = '{
@@ -1390,6 +1392,7 @@ module tb_lbist
         "unit_lbist_reset_data",
         "unit_lbist_random"
     };
+    names = {names, cover_names};
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_lbist_reset_values";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     trace = $test$plusargs("trace");
