@@ -15,6 +15,16 @@ formal-tools:
 	  command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 
+# The formal front end takes no $onehot, so the companion's jobs read a copy of its control
+# unit with $onehot(x) written as ($countones(x) == 1).
+LBIST_CTRL_FV := $(FORMAL_DIR)/rtl/sbr_lbist_ctrl.sv
+
+$(LBIST_CTRL_FV): rtl/sbr_lbist_ctrl.sv
+	@mkdir -p $(dir $@)
+	sed 's/\$$onehot(\([^()]*\))/($$countones(\1) == 1)/g' $< > $@
+
+$(addprefix formal-,$(filter fv_lbist%,$(FORMAL_JOBS))): $(LBIST_CTRL_FV)
+
 # sby exits non-zero on a failed assertion, an unreached cover or an undecided proof
 $(addprefix formal-,$(FORMAL_JOBS)): formal-%: formal-tools
 	@mkdir -p $(FORMAL_DIR)

@@ -1,0 +1,30 @@
+# logic bist companion: data segment busy from reset, outside compressed mode and from the
+# cycle after a data update to the end of its window, with only the trailing chain shift in it
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 60
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -DFV_BUSY -G MAX_SETTLE=3 -G MAX_INTERVAL_LOG=2 sbr_pkg.sv sbr_lbist_pkg.sv sbr_sync.sv sbr_lbist_ctrl.sv sbr_lbist_seq.sv sbr_lbist_gen.sv sbr_lbist_cmp.sv sbr_lbist.sv fv_lbist.sv --top fv_lbist
+prep -top fv_lbist
+
+[files]
+rtl/sbr_pkg.sv
+rtl/sbr_lbist_pkg.sv
+rtl/sbr_sync.sv
+build/formal/rtl/sbr_lbist_ctrl.sv
+rtl/sbr_lbist_seq.sv
+rtl/sbr_lbist_gen.sv
+rtl/sbr_lbist_cmp.sv
+rtl/sbr_lbist.sv
+dv/formal/fv_lbist.sv
