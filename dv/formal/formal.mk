@@ -1,4 +1,4 @@
-# formal proofs of the link, command path, shift path and memory side units
+# formal proofs of the link, command path, shift path, memory side units and logic BIST companion
 
 BUILD ?= build
 FORMAL_DIR := $(BUILD)/formal

@@ -1,9 +1,7 @@
 module fv_lbist
   import sbr_lbist_pkg::*;
 #(
-    parameter int unsigned NUM_CHAINS = 2,
-    parameter int unsigned MAX_SETTLE = 7,
-    parameter int unsigned MAX_INTERVAL_LOG = 3
+    parameter int unsigned NUM_CHAINS = 2
 ) (
     input logic                  i_clk,
     input logic                  rst_n,
@@ -31,24 +29,24 @@ module fv_lbist
     HUB_UPDATE
   } hub_phase_e;
 
-  hub_phase_e hub_phase_r;
-  logic       hub_data_r;
-  logic       hub_capture_r;
+  hub_phase_e                  hub_phase_r;
+  logic                        hub_data_r;
+  logic                        hub_capture_r;
 
-  logic       ctl_sel;
-  logic       dat_sel;
-  logic       seg_capture;
-  logic       seg_shift;
-  logic       seg_update;
-  logic       seg_tdi;
+  logic                        ctl_sel;
+  logic                        dat_sel;
+  logic                        seg_capture;
+  logic                        seg_shift;
+  logic                        seg_update;
+  logic                        seg_tdi;
 
-  logic       ctl_tdo;
-  logic       dat_tdo;
-  logic       dat_busy;
-  logic       test_mode;
-  logic       scan_en;
-  logic       clk_en;
-  logic [NUM_CHAINS-1:0] chain_si;
+  logic                        ctl_tdo;
+  logic                        dat_tdo;
+  logic                        dat_busy;
+  logic                        test_mode;
+  logic                        scan_en;
+  logic                        clk_en;
+  logic       [NUM_CHAINS-1:0] chain_si;
 
   assign ctl_sel     = hub_phase_r != HUB_IDLE && !hub_data_r;
   assign dat_sel     = hub_phase_r != HUB_IDLE && hub_data_r;
@@ -128,7 +126,6 @@ module fv_lbist
 
   always_comb begin
     if (first_r) assume (!rst_n);
-    assume (cfg.settle <= SETTLE_W'(MAX_SETTLE) && cfg.interval_log <= LOG_STEP_W'(MAX_INTERVAL_LOG));
   end
 
   // field values as read back
@@ -147,10 +144,10 @@ module fv_lbist
     read_back[FIELD_MASK_HI] = '0;
   endfunction
 
-  cfg_t                  cfg_q;
-  logic [NUM_CHAINS-1:0] mask_q;
-  fields_t               fields;
-  fields_t               fields_q;
+  cfg_t                     cfg_q;
+  logic    [NUM_CHAINS-1:0] mask_q;
+  fields_t                  fields;
+  fields_t                  fields_q;
 
   assign fields   = read_back(cfg, mask);
   assign fields_q = read_back(cfg_q, mask_q);
@@ -209,12 +206,12 @@ module fv_lbist
 
   assign write_ok = ctl_update && op == 3'd1 && !running && awake && legal;
 
-  logic       write_ok_q;
+  logic                   write_ok_q;
   logic [CTL_FIELD_W-1:0] field_q;
   logic [CTL_VALUE_W-1:0] value_q;
-  logic       exit_q;
-  logic       test_mode_q;
-  logic [GEN_W-1:0] gen_q;
+  logic                   exit_q;
+  logic                   test_mode_q;
+  logic [      GEN_W-1:0] gen_q;
 
   always_ff @(posedge i_clk) begin
     cfg_q       <= cfg;
@@ -247,7 +244,7 @@ module fv_lbist
   logic dat_shift_q2;
   logic dat_update_q;
 
-  assign dat_shift_taken = dat_sel && seg_shift && !dat_busy && state == STATE_SCAN && awake;
+  assign dat_shift_taken  = dat_sel && seg_shift && !dat_busy && state == STATE_SCAN && awake;
   assign dat_update_taken = dat_sel && seg_update && !dat_busy && state == STATE_SCAN && awake;
 
   always_ff @(posedge i_clk) begin
@@ -371,12 +368,8 @@ module fv_lbist
       a_settle_before : assert (!pulse || scan_age_r > settle);
       a_settle_after : assert (!scan_changed || halted_r || pulse_age_r > settle);
 
-      // capture windows
+      // capture pulses and the end of a window
       a_pulse_in_window : assert (!pulse || state == STATE_WINDOW);
-      a_window_clock : assert (state != STATE_WINDOW || clk_en == pulse_due);
-      a_window_scan_en : assert (state != STATE_WINDOW || scan_en == (window_age == window_last));
-      a_window_length : assert (state != STATE_WINDOW || window_age <= window_last);
-      a_window_pulses : assert (!(state == STATE_WINDOW && scan_en) || window_pulses == pulses);
       a_window_exit :
       assert (!(in_window_q && state != STATE_WINDOW)
           || scan_q && state inside {STATE_BIST, STATE_SCAN}
@@ -389,10 +382,97 @@ module fv_lbist
 
   always_comb begin
     if (rst_n && !first_r) begin
+      c_settle_end : cover (scan_changed && scan_en && pulse_age_r == settle + 1'b1 && settle == 0);
+      c_stop_window : cover (in_window_q && state == STATE_STOPPED && pulse_age_r == 1);
+    end
+  end
+`endif
+
+`ifdef FV_WINDOW
+  always_comb begin
+    if (rst_n && !first_r) begin
+      // capture window schedule
+      a_window_clock : assert (state != STATE_WINDOW || clk_en == pulse_due);
+      a_window_scan_en : assert (state != STATE_WINDOW || scan_en == (window_age == window_last));
+      a_window_length : assert (state != STATE_WINDOW || window_age <= window_last);
+      a_window_pulses : assert (!(state == STATE_WINDOW && scan_en) || window_pulses == pulses);
+
+      // data segment busy up to the end of the window
+      a_busy_commit : assert (!commit_open || dat_busy);
+      a_busy_scan : assert (state != STATE_SCAN || dat_busy == commit_open);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !first_r) begin
       c_window_end : cover (state == STATE_WINDOW && scan_en && window_pulses == 2);
       c_window_no_settle : cover (state == STATE_WINDOW && scan_en && settle == 0);
       c_bist_window : cover (state == STATE_WINDOW && scan_en && bist_r);
-      c_stop_window : cover (in_window_q && state == STATE_STOPPED && pulse_age_r == 1);
+      c_scan_window : cover (commit_open && state == STATE_WINDOW && scan_en);
+    end
+  end
+`endif
+
+`ifdef FV_HELPERS
+  // The helpers tie the sequencer's phase, cycle count and pulse count to the window age, so
+  // that induction closes. They name internal registers and phase codes of the sequencer.
+  seq_phase_e              phase;
+  logic       [TICK_W-1:0] tick;
+  logic       [SPAN_W-1:0] count;
+  logic       [ AGE_W-1:0] recover_first;
+  logic       [ AGE_W-1:0] pulse_index;
+  logic       [ AGE_W-1:0] pulses_so_far;
+
+  assign phase = u_lbist.u_seq.phase_r;
+  assign tick = u_lbist.u_seq.tick_r;
+  assign count = u_lbist.u_seq.count_r;
+  assign recover_first = settle + (pulses - 1'b1) * interval + AGE_W'(2);
+  assign pulse_index = pulse_offset >> cfg.interval_log;
+  assign pulses_so_far = (window_age <= settle) ? '0
+      : (pulse_index + 1'b1 < pulses) ? pulse_index + 1'b1 : pulses;
+
+  always_comb begin
+    if (rst_n && !first_r) begin
+      h_phase :
+      assert ((state == STATE_WINDOW)
+          == (phase inside {PHASE_SETTLE, PHASE_PULSE, PHASE_RECOVER, PHASE_RESUME}));
+      h_first : assert (!(state == STATE_WINDOW && window_age == '0) || phase == PHASE_SETTLE);
+      h_settle :
+      assert (phase != PHASE_SETTLE || window_age <= settle && AGE_W'(tick) == settle - window_age);
+      h_pulse :
+      assert (phase != PHASE_PULSE || window_age > settle && window_age < recover_first
+          && AGE_W'(tick) == (interval - 1'b1) - (pulse_offset & (interval - 1'b1))
+          && count == SPAN_W'((pulses - 1'b1) - pulse_index));
+      h_recover :
+      assert (phase != PHASE_RECOVER || window_age >= recover_first && window_age < window_last
+          && AGE_W'(tick) == window_last - 1'b1 - window_age && tick < TICK_W'(7));
+      h_resume : assert (phase != PHASE_RESUME || window_age == window_last);
+      h_no_step : assert (state != STATE_WINDOW || !u_lbist.u_seq.step_r);
+      h_scan_en : assert (state != STATE_WINDOW || scan_en == (phase == PHASE_RESUME));
+      h_window_pulses : assert (state != STATE_WINDOW || window_pulses == pulses_so_far);
+      h_drain_step : assert (!(phase == PHASE_DRAIN && tick == '0) || !u_lbist.u_seq.step_r);
+      h_drain_scan : assert (!(phase == PHASE_DRAIN && state == STATE_SCAN) || tick == '0);
+      h_sync :
+      assert (pwr_sync_r == {u_lbist.u_pwr_good_sync.sync_r, u_lbist.u_pwr_good_sync.meta_r}
+          && wake_sync_r == {u_lbist.u_wake_req_sync.sync_r, u_lbist.u_wake_req_sync.meta_r});
+      h_test_mode :
+      assert (test_mode
+          == (state inside {STATE_BIST, STATE_WINDOW, STATE_SCAN, STATE_DONE, STATE_STOPPED}));
+      h_rest : assert (running || phase == PHASE_IDLE && !u_lbist.u_seq.step_r);
+      h_bist_phase :
+      assert (state != STATE_BIST || phase inside {PHASE_LOAD, PHASE_DRAIN, PHASE_FINISH});
+      h_scan_phase : assert (state != STATE_SCAN || phase inside {PHASE_IDLE, PHASE_DRAIN});
+      h_scan_misr : assert (state != STATE_SCAN || !u_lbist.u_seq.misr_on_r);
+      h_busy_reg : assert (dat_busy == !(state == STATE_SCAN && phase == PHASE_IDLE));
+      h_commit_drain :
+      assert (!(state == STATE_SCAN && phase == PHASE_DRAIN)
+          || commit_open && commit_age == AGE_W'(1));
+      h_commit_idle : assert (!(state == STATE_SCAN && phase == PHASE_IDLE) || !commit_open);
+      h_commit_window :
+      assert (!(state == STATE_WINDOW && !u_lbist.u_seq.misr_on_r)
+          || commit_open && commit_age == window_age + AGE_W'(2));
+      h_bist_window : assert (!(state == STATE_WINDOW && u_lbist.u_seq.misr_on_r) || !commit_open);
+      h_commit_run : assert (!commit_open || state != STATE_BIST);
     end
   end
 `endif
@@ -404,8 +484,6 @@ module fv_lbist
     end
     if (rst_n && !first_r) begin
       a_busy_outside_scan : assert (state == STATE_SCAN || dat_busy);
-      a_busy_commit : assert (!commit_open || dat_busy);
-      a_busy_scan : assert (state != STATE_SCAN || dat_busy == commit_open);
       a_commit_window : assert (!(commit_open && commit_age == AGE_W'(2)) || state == STATE_WINDOW);
       a_shift_trailing :
       assert (!(chain_shift && dat_busy && state != STATE_BIST) || dat_update_q && dat_shift_q2);
@@ -415,7 +493,6 @@ module fv_lbist
 
   always_comb begin
     if (rst_n && !first_r) begin
-      c_scan_window : cover (commit_open && state == STATE_WINDOW && scan_en);
       c_trailing_shift : cover (chain_shift && dat_busy && state == STATE_SCAN);
       c_scan_shift : cover (chain_shift && !dat_busy && state == STATE_SCAN);
     end
@@ -436,7 +513,8 @@ module fv_lbist
   always_comb begin
     if (rst_n && !first_r) begin
       c_abort_tight : cover (power_low_r[1] && test_mode && clk_en);
-      c_abort_window : cover (power_low_r[2] && test_mode_q && state == STATE_ABORTED && in_window_q);
+      c_abort_window :
+      cover (power_low_r[2] && test_mode_q && state == STATE_ABORTED && in_window_q);
     end
   end
 `endif

@@ -1,5 +1,5 @@
-# logic bist companion: data segment busy from reset, outside compressed mode and from the
-# cycle after a data update to the end of its window, with only the trailing chain shift in it
+# logic bist companion: data segment busy from reset and outside compressed mode, and no chain
+# shift while busy but the trailing one of a data commit
 
 [tasks]
 prove
@@ -15,7 +15,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DFV_BUSY -G MAX_SETTLE=3 -G MAX_INTERVAL_LOG=2 sbr_pkg.sv sbr_lbist_pkg.sv sbr_sync.sv sbr_lbist_ctrl.sv sbr_lbist_seq.sv sbr_lbist_gen.sv sbr_lbist_cmp.sv sbr_lbist.sv fv_lbist.sv --top fv_lbist
+read_slang -DFV_BUSY sbr_pkg.sv sbr_lbist_pkg.sv sbr_sync.sv sbr_lbist_ctrl.sv sbr_lbist_seq.sv sbr_lbist_gen.sv sbr_lbist_cmp.sv sbr_lbist.sv fv_lbist.sv --top fv_lbist
 prep -top fv_lbist
 
 [files]

@@ -1,5 +1,5 @@
 # logic bist companion: scan enable steady around the clock and for the settle cycles of a
-# pulse, each capture window with its programmed pulses at its interval, quiet outside test mode
+# pulse, capture pulses only in a window, quiet outside test mode
 
 [tasks]
 prove
@@ -15,7 +15,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DFV_CLOCK -G MAX_SETTLE=3 -G MAX_INTERVAL_LOG=2 sbr_pkg.sv sbr_lbist_pkg.sv sbr_sync.sv sbr_lbist_ctrl.sv sbr_lbist_seq.sv sbr_lbist_gen.sv sbr_lbist_cmp.sv sbr_lbist.sv fv_lbist.sv --top fv_lbist
+read_slang -DFV_CLOCK sbr_pkg.sv sbr_lbist_pkg.sv sbr_sync.sv sbr_lbist_ctrl.sv sbr_lbist_seq.sv sbr_lbist_gen.sv sbr_lbist_cmp.sv sbr_lbist.sv fv_lbist.sv --top fv_lbist
 prep -top fv_lbist
 
 [files]
