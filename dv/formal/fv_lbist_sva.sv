@@ -3,24 +3,24 @@ module fv_lbist_sva
 #(
     parameter int unsigned NUM_CHAINS = 32
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic                  i_pwr_good,
-    input logic                  i_wake_req,
-    input logic                  i_ctl_sel,
-    input logic                  i_dat_sel,
-    input logic                  i_seg_shift,
-    input logic                  i_seg_update,
-    input logic                  o_dat_busy,
-    input logic                  o_test_mode,
-    input logic                  o_scan_en,
-    input logic                  o_clk_en,
-    input logic [NUM_CHAINS-1:0] o_chain_si,
-    input state_e                i_state,
-    input logic [     CTL_W-1:0] i_ctl_reg,
-    input cfg_t                  i_cfg,
-    input logic [NUM_CHAINS-1:0] i_mask,
-    input logic [     GEN_W-1:0] i_gen
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_pwr_good,
+    input logic                    i_wake_req,
+    input logic                    i_ctl_sel,
+    input logic                    i_dat_sel,
+    input logic                    i_seg_shift,
+    input logic                    i_seg_update,
+    input logic                    o_dat_busy,
+    input logic                    o_test_mode,
+    input logic                    o_scan_en,
+    input logic                    o_clk_en,
+    input logic   [NUM_CHAINS-1:0] o_chain_si,
+    input state_e                  i_state,
+    input logic   [     CTL_W-1:0] i_ctl_reg,
+    input cfg_t                    i_cfg,
+    input logic   [NUM_CHAINS-1:0] i_mask,
+    input logic   [     GEN_W-1:0] i_gen
 );
 
   localparam int unsigned AGE_W = 6;
@@ -60,10 +60,10 @@ module fv_lbist_sva
     read_back[FIELD_MASK_HI] = mask_wide[63:32];
   endfunction
 
-  cfg_t                  cfg_q;
-  logic [NUM_CHAINS-1:0] mask_q;
-  fields_t               fields;
-  fields_t               fields_q;
+  cfg_t                     cfg_q;
+  logic    [NUM_CHAINS-1:0] mask_q;
+  fields_t                  fields;
+  fields_t                  fields_q;
 
   assign fields   = read_back(i_cfg, i_mask);
   assign fields_q = read_back(cfg_q, mask_q);
@@ -165,8 +165,11 @@ module fv_lbist_sva
   logic dat_shift_q2;
   logic dat_update_q;
 
-  assign dat_shift_taken = i_dat_sel && i_seg_shift && !o_dat_busy && i_state == STATE_SCAN && awake;
-  assign dat_update_taken = i_dat_sel && i_seg_update && !o_dat_busy && i_state == STATE_SCAN && awake;
+  logic dat_open;
+
+  assign dat_open = i_dat_sel && !o_dat_busy && i_state == STATE_SCAN && awake;
+  assign dat_shift_taken = dat_open && i_seg_shift;
+  assign dat_update_taken = dat_open && i_seg_update;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -285,7 +288,8 @@ module fv_lbist_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !primed_r || !o_clk_en || !scan_changed);
 
   a_settle_before :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !primed_r || !pulse || scan_age_r > settle);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !primed_r || !pulse || scan_age_r > settle);
 
   a_settle_after :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
