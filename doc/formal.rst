@@ -1,7 +1,7 @@
 Formal checks
 =============
 
-Eleven jobs are proved with SymbiYosys at small sizes: the receive buffer, the credit counter with its resync, the command router, the response merge, the staging store, the commit engine, the repair chain engine, the sequencer, and the three proofs of the CRC rule (the link receiver, the link transmitter, and the command engine with the staging store, commit engine and register file). Each proof is a harness in ``dv/formal/`` that instantiates the unit, constrains its inputs as its neighbours drive them and checks it against a small model written from the interface specification. The harnesses use immediate assertions only, because the formal flow takes no sequence operators. The formal front end defines ``SYNTHESIS``, so the units' own concurrent assertions are not read. A harness picks a free value that must stay constant (a tracked word, for example) as an input that is assumed equal to its value in the cycle before, because the front end ignores the ``anyconst`` attribute. ``make formal`` runs every ``.sby`` file in ``dv/formal/`` in ``build/formal/`` and fails on a failed assertion, an unreached cover point, an undecided proof or a missing tool.
+Sixteen jobs are proved with SymbiYosys at small sizes: the receive buffer, the credit counter with its resync, the command router, the response merge, the staging store, the commit engine, the repair chain engine, the sequencer, the three proofs of the CRC rule (the link receiver, the link transmitter, and the command engine with the staging store, commit engine and register file), and five jobs on the logic BIST companion. Each proof is a harness in ``dv/formal/`` that instantiates the unit, constrains its inputs as its neighbours drive them and checks it against a small model written from the interface specification. The harnesses use immediate assertions only, because the formal flow takes no sequence operators. The formal front end defines ``SYNTHESIS``, so the units' own concurrent assertions are not read. A harness picks a free value that must stay constant (a tracked word, for example) as an input that is assumed equal to its value in the cycle before, because the front end ignores the ``anyconst`` attribute. ``make formal`` runs every ``.sby`` file in ``dv/formal/`` in ``build/formal/`` and fails on a failed assertion, an unreached cover point, an undecided proof or a missing tool.
 
 Each ``prove`` task is a full proof with the PDR engine of ABC unless the results table says otherwise. Each ``cover`` task is a bounded search with Yices that reaches every cover point of the harness, so no property holds only because its assumptions leave nothing to check. Run times are the wall-clock times of one run of ``make formal``, which took 75 s in all for the first four jobs. The later jobs were timed in runs on a machine shared with simulation builds, so their times are upper bounds. The jobs are independent, and ``make -j formal`` runs them side by side.
 
@@ -37,6 +37,9 @@ The properties are written again as concurrent assertions in checker modules (``
    * - ``fv_link_rx_sva``, ``fv_link_tx_sva``
      - ``sbr_link_rx`` and ``sbr_link_tx`` of both ports of ``tb_link_port_smoke`` and ``tb_sbr_link_port``
      - ``dv/formal/tb_link_port_smoke_sva.f``, ``dv/formal/tb_link_port_sva.f``
+   * - ``fv_lbist_sva``
+     - ``sbr_lbist`` of ``tb_lbist_32`` and ``tb_lbist_40``
+     - ``dv/formal/tb_lbist_sva.f``
 
 Receive buffer
 --------------
@@ -334,6 +337,130 @@ The proof is by k-induction (depth 3, Yices). Helper assertions (``h_*``) tie th
 
 The checker ``fv_link_tx_sva`` takes the bit time strobe and the half-bit pair from inside ``sbr_link_tx``. Its stream is the real source of each testbench.
 
+Logic BIST companion
+--------------------
+
+``fv_lbist`` holds the whole ``sbr_lbist`` with two chains (``NUM_CHAINS`` of 2). It is run as five jobs, ``fv_lbist_clock``, ``fv_lbist_window``, ``fv_lbist_busy``, ``fv_lbist_power`` and ``fv_lbist_cfg``, which read the same harness with one group of properties each (``FV_CLOCK``, ``FV_WINDOW``, ``FV_BUSY``, ``FV_POWER``, ``FV_CFG``), so that each model keeps only the logic that its properties reach.
+
+The segment inputs come from a model of the hub's commit engine. It runs one commit at a time on one of the two segments: a select cycle, a capture if requested, one or more consecutive shifts with free data, the update, and the select low again in the cycle after the update. Capture, shift and update come only with the select. A commit may be cut at any step with no update, as a stop of the commit engine does. The next commit is decided no earlier than the cycle after an update, and a data commit only in a cycle with ``o_dat_busy`` low. Commit lengths are free, so a control commit may leave bits of an earlier commit or of a capture in its op and field. The power inputs, the chain outputs and resets are free in every cycle, so a power input may also fall for a single cycle. Every field takes every value that a WRITE can set, so windows of every S, N and I are covered, up to 41 cycles.
+
+The harness reads four registers of the specification inside the companion: the control register (``u_ctrl.shift_r``), the state of the status (``u_seq.state_r``), the configuration fields (``cfg`` and ``mask`` of the top) and the generator G (``u_gen.gen_r``). The expected behaviour comes from the specification. The harness has its own two-stage synchronizers of the power inputs for the awake condition, takes the op, field and value from the control register at an update, checks a written value against the legal values of the fields table, and computes the window from S, N and I as the fields read back. A window starts in the first cycle a of state WINDOW. A data segment step counts as taken when ``o_dat_busy`` is low in state SCAN and the domain is awake, and u is the cycle of a taken data update.
+
+The formal front end does not take ``$onehot``, which the control unit uses for the legal INTERVAL and RATE values, so these jobs read a copy of ``rtl/sbr_lbist_ctrl.sv`` in which ``make`` has written ``$onehot(x)`` as ``($countones(x) == 1)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - check
+   * - ``a_scan_stable_clock`` (clock)
+     - ``o_scan_en`` never changes in a cycle with ``o_clk_en`` high
+   * - ``a_settle_before``, ``a_settle_after`` (clock)
+     - a capture pulse (``o_clk_en`` with ``o_scan_en`` low) comes at least S + 1 cycles after the last change of ``o_scan_en``, and ``o_scan_en`` changes at least S + 1 cycles after the last pulse
+   * - ``a_pulse_in_window``, ``a_window_exit`` (clock)
+     - capture pulses come only in state WINDOW, and a window is left only after a cycle with ``o_scan_en`` high, for BIST or SCAN, or by STOP, EXIT or a power abort
+   * - ``a_quiet_outside_test`` (clock)
+     - ``o_clk_en``, ``o_scan_en`` and ``o_chain_si`` are low whenever ``o_test_mode`` is low
+   * - ``a_window_clock`` (window)
+     - in a window ``o_clk_en`` is high exactly in the cycles ``a + 1 + S + kI`` for k from 0 to N - 1
+   * - ``a_window_scan_en``, ``a_window_length``, ``a_window_pulses`` (window)
+     - ``o_scan_en`` stays low in the window up to cycle ``r = a + 2S + (N - 1)I + 2``, in which it is high, the window lasts no longer, and it has given exactly N pulses by then
+   * - ``a_busy_commit``, ``a_busy_scan`` (window)
+     - ``o_dat_busy`` is high from u + 1 through r of the window that the data commit starts, and in SCAN it is low in every other cycle
+   * - ``a_busy_reset``, ``a_busy_outside_scan`` (busy)
+     - ``o_dat_busy`` is high in the cycle after a reset edge and in every state other than SCAN
+   * - ``a_commit_window`` (busy)
+     - the window of a data commit starts in cycle u + 2
+   * - ``a_shift_trailing``, ``a_scan_shift_data`` (busy)
+     - a chain shift (``o_clk_en`` with ``o_scan_en``) with ``o_dat_busy`` high outside BIST comes only in cycle u + 1 from the data shift in u - 1, and every chain shift in SCAN comes two cycles after a taken data shift
+   * - ``a_power_quiet`` (power)
+     - when a power input is low in the cycle that ends with edge k, ``o_test_mode``, ``o_scan_en``, ``o_clk_en`` and ``o_chain_si`` are low in the cycle that begins with edge k + 2
+   * - ``a_power_aborted``, ``a_power_no_step`` (power)
+     - the state is then ABORTED if test mode was high in cycle a and no EXIT was updated in it, and G takes no step in cycle a
+   * - ``a_cfg_reset`` (cfg)
+     - every field reads its reset value in the cycle after a reset edge
+   * - ``a_cfg_kept``, ``a_cfg_written`` (cfg)
+     - a field changes only in the cycle after a WRITE update to it that is taken (not in BIST, WINDOW or SCAN, domain awake, legal value), and then reads the written value, so no other op and no refused WRITE changes the configuration
+
+``a_power_quiet`` proves the exact cycle of the specification, and with it the bound of 64 cycles. ``c_abort_tight`` reaches ``o_test_mode`` and ``o_clk_en`` still high in cycle a, so the bound cannot be one cycle shorter.
+
+Settle cycles are given by the specification inside a capture window. A STOP, EXIT or power abort ends a window, and a start may then raise ``o_scan_en`` fewer than S cycles after the last pulse when its commit is short, so ``a_settle_after`` leaves out a change that follows a cycle outside BIST, WINDOW and SCAN after the last pulse. A first form of the harness found a power fall of one cycle in a window followed two cycles later by a START_BIST with a short commit.
+
+``fv_lbist_window`` is proved by k-induction (depth 3, Yices). PDR had not finished the window and busy counts with the full field ranges after 6 minutes, and finished them in under 2 minutes with SETTLE at most 3 and INTERVAL at most 4. Helper assertions (``h_*``) tie the sequencer's phase, cycle count and pulse count to the window age, hold the phases allowed in each state, the busy flop, test mode by state, the synchronizer stages and the data commit's window, and they are proved with the rest. They name the sequencer's registers and phase codes, so they must follow any change to them. The other four jobs are full proofs with PDR. The companion's times in the results table are the longer of two runs of ``make -j2`` of its five jobs on the shared machine (101 and 126 s in all). The cover tasks take nearly all of it, and each proof takes 6 to 26 s.
+
+The cover points reach the end of a compressed and of a logic BIST window, a window with S = 0, a rise of ``o_scan_en`` S + 1 cycles after the last pulse, a STOP in the cycle after a pulse, the trailing chain shift at u + 1, an abort in a window, a taken WRITE that changes a field, a START_BIST while idle and awake, and a WRITE refused in a run.
+
+The checker ``fv_lbist_sva`` holds every property but the helpers, with the same models, and is bound into ``sbr_lbist`` with the same four registers. It checks from the first reset edge on, because the testbench starts the companion from random values. The ``sva_lbist_*`` regression entries run it in both simulators with the field, window, compressed scan, busy, stop, power and random tests of the unit testbench, the random test also with 40 chains. These entries are listed as known failures while the unit testbench still expects ``o_dat_busy`` low in reset, and in those runs the checker reported no failure.
+
+The jobs were also run against copies of the companion with one line changed. These are deliberate test bugs, made on copies and never in ``rtl/``. The table gives, for each copy, the jobs that fail and the first failing assertions with the step of the counterexample, from a bounded run of the job's assertions (Yices, 45 steps) unless the job's own proof is named. The same copies were run with the checker in the second simulator (every ``sva_lbist_*`` test but the one with 40 chains), and the last column names the checker's assertions that failed. Every assertion of the checker fails on at least one copy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - changed line
+     - jobs that fail (step)
+     - checker in simulation
+   * - ``sbr_lbist_seq``: ``DRAIN_TICKS`` of 0, so a logic BIST window starts in the cycle of the last chain shift
+     - clock: ``a_scan_stable_clock`` (26); window: ``h_drain_step`` (25)
+     - ``a_scan_stable_clock``, ``a_pulse_in_window``, ``a_window_clock``, ``a_window_pulses``
+   * - ``sbr_lbist_seq``: the last pulse goes straight to the last window cycle
+     - clock: ``a_settle_after`` (17); window: ``a_window_scan_en`` (17)
+     - ``a_settle_after``, ``a_window_scan_en``, ``a_busy_commit``, ``a_busy_scan``
+   * - ``sbr_lbist_seq``: the count between pulses reloads from RATE
+     - window: the induction fails on ``h_pulse``, so the proof is undecided; the bounded run had not reached a window with I and R different after 37 steps
+     - ``a_window_clock``, ``a_window_scan_en``, ``a_busy_commit``, ``a_busy_scan``
+   * - ``sbr_lbist_gen``: chain inputs not gated by the generator enable
+     - clock: ``a_quiet_outside_test`` (11); power: ``a_power_quiet`` (11)
+     - ``a_quiet_outside_test``, ``a_power_quiet``
+   * - ``sbr_lbist_seq``: busy flop resets to 0
+     - busy: ``a_busy_reset`` (1)
+     - ``a_busy_reset``, ``a_busy_outside_scan``
+   * - ``sbr_lbist_seq``: busy low in the drain cycle u + 1
+     - window: ``a_busy_commit``, ``a_busy_scan`` (12)
+     - ``a_busy_commit``, ``a_busy_scan``
+   * - ``sbr_lbist_seq``: a data update also requests a chain step
+     - window: ``h_drain_step`` (22); busy: nothing in 45 steps, because the step lands in cycle a as a pulse
+     - ``a_scan_stable_clock``, ``a_window_clock``, ``a_window_pulses``
+   * - ``sbr_lbist_seq``: a power abort does not drop ``o_clk_en``
+     - power: ``a_power_quiet`` (9)
+     - ``a_power_quiet``, ``a_pulse_in_window``, ``a_quiet_outside_test``, ``a_scan_stable_clock``
+   * - ``sbr_lbist_seq``: a power abort enters STOPPED
+     - power: ``a_power_aborted`` (8)
+     - ``a_power_aborted``
+   * - ``sbr_lbist_seq``: G steps in the abort cycle
+     - power: ``a_power_no_step`` (8)
+     - ``a_power_no_step``
+   * - ``sbr_lbist_ctrl``: a WRITE of RATE sets INTERVAL
+     - cfg, proof: ``a_cfg_kept``, ``a_cfg_written`` (42)
+     - ``a_cfg_kept``, ``a_cfg_written``
+   * - ``sbr_lbist_ctrl``: START_BIST also writes its field
+     - cfg, proof: ``a_cfg_kept`` (39)
+     - ``a_cfg_kept``
+   * - ``sbr_lbist_ctrl``: WRITE taken in SCAN
+     - cfg, proof: ``a_cfg_kept`` (25)
+     - none, the tests write no field in SCAN
+   * - ``sbr_lbist_seq``: ``o_scan_en`` kept at the start of a window
+     - busy: ``a_shift_trailing`` (15); window: ``a_window_scan_en``, ``a_window_pulses`` (13)
+     - ``a_shift_trailing``, ``a_window_scan_en``, ``a_window_pulses``
+   * - ``sbr_lbist_seq``: settle count loaded with S - 1
+     - clock: ``a_settle_before`` (14); window: ``h_settle`` (13)
+     - ``a_settle_before``, ``a_window_clock``, ``a_window_length``, ``a_window_scan_en``, ``a_busy_commit``, ``a_busy_scan``
+   * - ``sbr_lbist_seq``: the settle after the last pulse never ends
+     - window: ``a_window_scan_en`` (18)
+     - ``a_window_clock``, ``a_window_length``, ``a_window_scan_en``
+   * - ``sbr_lbist_seq``: the window of a data commit starts in u + 3
+     - busy: ``a_commit_window`` (13); window: ``h_drain_scan`` (12)
+     - ``a_commit_window``
+   * - ``sbr_lbist_seq``: ``o_clk_en`` follows the step request one cycle early
+     - busy: ``a_scan_shift_data`` (21)
+     - ``a_scan_shift_data``
+   * - ``sbr_lbist_ctrl``: the masks reset to all ones
+     - cfg: ``a_cfg_reset`` (1)
+     - ``a_cfg_reset``
+   * - ``sbr_lbist_seq``: ``o_scan_en`` not raised in the last window cycle
+     - clock: ``a_window_exit`` (19)
+     - ``a_window_exit``, ``a_window_scan_en``, ``a_pulse_in_window``
+
 Results
 -------
 
@@ -400,6 +527,31 @@ Results
      - k-induction, full, depth 3 (Yices)
      - proved, covers reached in 75 to 113 steps
      - 182 s
+   * - ``fv_lbist_clock``
+     - companion with 2 chains, every field value
+     - PDR, full
+     - proved, covers reached in 17 to 26 steps
+     - 47 s
+   * - ``fv_lbist_window``
+     - companion with 2 chains, every field value
+     - k-induction, full, depth 3 (Yices)
+     - proved, covers reached in 18 to 32 steps
+     - 125 s
+   * - ``fv_lbist_busy``
+     - companion with 2 chains, every field value
+     - PDR, full
+     - proved, covers reached in 22 steps
+     - 24 s
+   * - ``fv_lbist_power``
+     - companion with 2 chains, every field value
+     - PDR, full
+     - proved, covers reached in 9 to 14 steps
+     - 12 s
+   * - ``fv_lbist_cfg``
+     - companion with 2 chains, every field value
+     - PDR, full
+     - proved, covers reached in 6 to 12 steps
+     - 30 s
 
 The credit proof relies on its helper invariants, because PDR did not converge on it: runs with wires of six and of four items were stopped after 12 to 15 minutes without a result. The time of ``fv_credit`` is that of ``make formal-fv_credit`` alone on a machine shared with other jobs (23 to 27 s in two runs). The induction takes 5 to 9 s of it, and the cover task runs beside it for the rest. Each harness was also run against a unit with one line changed (the retag slot of the buffer, the freed-slot pulse, the route release of the router, the round robin of the merge and the id check of the RACK), and each change was caught. The same was done for the new jobs with a bounded run: the update pulse not withdrawn on a stop in the commit engine (``a_update_not_stopped``), the update given without the check in the chain engine (``a_update_checked``, ``a_ok_updated``), the command engine granted over the commit engine (``a_one_owner_1``) and the acknowledge held without power (``a_ack_needs_request``) were all caught. The full credit proof fails its induction when the owed tokens are kept at a marker (``a_owed_model``), when the flit of the RACK cycle is left out of n (``a_rack_sets_count``), when the RACK reports one free slot too many (``h_pending_sum``) and when a marker is given up one cycle early (``h_waiting``). Removing the clamp of ``min(C + 1, 4)`` is not caught, because the model's wires lose symbols but never forge a TOKEN, so a TOKEN never finds C at 4. Removing the final-state condition from memory-ready is not caught, because the sequencer reaches the ready state only with final states, so the condition is redundant.
 
