@@ -683,16 +683,20 @@ package sbr_lbist_model_pkg;
       if (mode == MODE_BIST) advance(cycle + run_cycles);
     endfunction
 
+    // a commit that a power abort cut has no update pulse; update_cycle is then the cycle after
+    // its last shift
     function void data_commit(logic [LBM_MAX_BITS-1:0] bits, int unsigned length, bit capture,
-                              longint update_cycle);
+                              longint update_cycle, bit updated = 1'b1);
       longint first = update_cycle - length;
-      if (length == 0 || length > LBM_MAX_BITS) $fatal(1, "model: commit of %0d bits", length);
+      if ((length == 0 && updated) || length > LBM_MAX_BITS)
+        $fatal(1, "model: commit of %0d bits", length);
       if (first - 1 < now) $fatal(1, "model: data commit starts before cycle %0d", now);
       if (capture) hub_event[first-1] = EVENT_CAPTURE;
       for (int unsigned k = 0; k < length; k++) begin
         hub_event[first+k] = EVENT_SHIFT;
         hub_bit[first+k]   = bits[k];
       end
+      if (!updated) return;
       hub_event[update_cycle] = EVENT_UPDATE;
       bank = '0;
       bank_unknown = '1;
