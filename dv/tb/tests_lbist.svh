@@ -75,16 +75,31 @@ int unsigned ctl_updates[NUM_HUBS] = '{default: 0};
 longint pins_compared[NUM_HUBS] = '{default: 0};
 longint bits_compared[NUM_HUBS] = '{default: 0};
 
-// power inputs as the companion's synchronizers pass them on
+// power inputs: the cycle of each drive, and the abort cycle that follows a fall
+localparam real POWER_EDGE_MARGIN = 0.1;
+realtime power_rise_time[NUM_HUBS] = '{default: 0.0};
+longint power_drive_cycle[NUM_HUBS] = '{default: -1};
 bit wake_seen[NUM_HUBS] = '{default: 1'b0};
 longint wake_fall_cycle[NUM_HUBS] = '{default: -1};
-bit abort_open[NUM_HUBS] = '{default: 1'b0};
+longint abort_cycle[NUM_HUBS] = '{default: -1};
 longint abort_latency[NUM_HUBS] = '{default: -1};
+int unsigned aborts_checked[NUM_HUBS] = '{default: 0};
 
-// data commits, taken by the model at their update pulse
+// pins of recent cycles, compared once the model has reached them
+localparam int unsigned PIN_RING = 8192;
+logic [3:0] ring_flags[NUM_HUBS][PIN_RING];
+logic [63:0] ring_si[NUM_HUBS][PIN_RING];
+longint pins_through[NUM_HUBS] = '{default: 0};
+lbm_outputs_t last_outputs[NUM_HUBS];
+
+// data commits, taken by the model at their update pulse or when a power abort cuts them
 bit dat_open[NUM_HUBS] = '{default: 1'b0};
 bit dat_taken[NUM_HUBS];
 bit dat_capture[NUM_HUBS];
+bit dat_updated[NUM_HUBS];
+bit dat_gap[NUM_HUBS];
+longint dat_capture_cycle[NUM_HUBS];
+longint dat_first_shift[NUM_HUBS];
 int unsigned dat_shifts[NUM_HUBS];
 logic [LBM_MAX_BITS-1:0] dat_tdi_bits[NUM_HUBS];
 logic [LBM_MAX_BITS-1:0] dat_tdo_bits[NUM_HUBS];
@@ -123,8 +138,12 @@ function automatic void lbist_follow_start(int unsigned h, sbr_domain_pkg::sbr_d
   lbist_ref[h].set_awake(domain_wake[h] === 1'b1, lbist_now[h] - 2);
   lbist_ref[h].reset(lbist_now[h] - 2);
   lbist_ref[h].advance(lbist_now[h]);
+  lbist_ref[h].start_trace();
+  pins_through[h] = lbist_now[h];
   wake_seen[h] = domain_wake[h] === 1'b1;
+  abort_cycle[h] = -1;
   ctl_known[h] = '0;
+  dat_open[h] = 1'b0;
   lbist_follow[h] = 1'b1;
 endfunction
 
@@ -135,49 +154,146 @@ function automatic void domain_configure(int unsigned h);
   if (lbist_ref[h] != null) lbist_ref[h].domain.configure(domain_cfg[h]);
 endfunction
 
-function automatic void lbist_compare_pins(int unsigned h);
-  lbm_lbist m = lbist_ref[h];
-  logic [63:0] width_mask = (lbist_chains(h) == 64) ? '1 : (64'(1) << lbist_chains(h)) - 1;
-  logic [63:0] si = lbist_chain_si(h) & width_mask;
-  pins_compared[h]++;
-  if (lbist_test_mode[h] !== m.test_mode || lbist_scan_en[h] !== m.scan_en ||
-      lbist_clk_en[h] !== m.clk_en || lbist_dat_busy[h] !== m.dat_busy ||
-      si !== (m.chain_si & width_mask)) begin
-    lbist_pin_fail(h, $sformatf(
-                   "pins test_mode %b scan_en %b clk_en %b dat_busy %b chain_si %h, model %b %b %b %b %h (%s, %0d cycles after the last start)",
-                   lbist_test_mode[h],
-                   lbist_scan_en[h],
-                   lbist_clk_en[h],
-                   lbist_dat_busy[h],
-                   si,
-                   m.test_mode,
-                   m.scan_en,
-                   m.clk_en,
-                   m.dat_busy,
-                   m.chain_si & width_mask,
-                   lbist_state_name(
-                       m.state
-                   ),
-                   lbist_now[h] - run_start[h]
-                   ));
+// The power controllers drive i_pwr_good and i_wake_req just after a hub edge. A drive too close
+// to an edge would leave open which edge samples it first, so it fails here.
+function automatic void power_driven(int unsigned h, logic clk);
+  realtime since = $realtime - power_rise_time[h];
+  realtime margin = POWER_EDGE_MARGIN * hub_period_ns[h];
+  if (lbist_now[h] == 0) return;
+  if (since < margin || since > hub_period_ns[h] - margin)
+    fail($sformatf("hub %0d: a power input changed %.3f ns after a hub edge, within %.3f ns of an edge",
+                   h, since, margin));
+  // the watcher counts a cycle at its falling edge
+  power_drive_cycle[h] = lbist_now[h] + ((clk === 1'b1) ? 1 : 0);
+endfunction
+
+always @(posedge clk1) power_rise_time[1] = $realtime;
+always @(posedge clk2) power_rise_time[2] = $realtime;
+always @(pwr_good[1] or wake_req[1]) power_driven(1, clk1);
+always @(pwr_good[2] or wake_req[2]) power_driven(2, clk2);
+
+// A change driven in cycle f is first sampled at the edge that ends f (edge k) and leaves the
+// second synchronizer stage at the next edge, so the domain's power state changes for the
+// companion in cycle f + 2. A fall in test mode aborts in that cycle (cycle a).
+function automatic void lbist_power_change(int unsigned h, longint t);
+  longint f = power_drive_cycle[h];
+  longint a;
+  wake_seen[h] = domain_wake[h] === 1'b1;
+  if (f != t) begin
+    lbist_pin_fail(h, $sformatf("the domain's power state changed in cycle %0d, the power input drive was seen in cycle %0d",
+                                t, f));
+    f = t;
+  end
+  if (f + SYNC_STAGES <= lbist_ref[h].now) begin
+    fail($sformatf("companion of hub %0d: the model had passed cycle %0d when the power input changed in cycle %0d",
+                   h, lbist_ref[h].now, f));
+    lbist_follow[h] = 1'b0;
+    return;
+  end
+  a = lbist_ref[h].power_input(wake_seen[h], f);
+  if (a != f + SYNC_STAGES)
+    fail($sformatf("companion of hub %0d: the model puts the power change of cycle %0d in cycle %0d",
+                   h, f, a));
+  if (!wake_seen[h]) begin
+    wake_fall_cycle[h] = f;
+    abort_cycle[h] = a;
+    abort_latency[h] = a + 1 - f;
   end
 endfunction
 
+function automatic void lbist_record_pins(int unsigned h, longint t);
+  ring_flags[h][t%PIN_RING] = {lbist_test_mode[h], lbist_scan_en[h], lbist_clk_en[h], lbist_dat_busy[h]};
+  ring_si[h][t%PIN_RING] = lbist_chain_si(h);
+endfunction
+
+// the pins toward the domain in the cycles around an abort: test mode still high in cycle a if
+// the model had it, and every output toward the domain low in cycle a + 1
+function automatic void lbist_check_abort(int unsigned h, lbm_outputs_t in_abort, lbm_outputs_t next);
+  logic [3:0] pins_a = ring_flags[h][abort_cycle[h]%PIN_RING];
+  logic [3:0] pins_next = ring_flags[h][(abort_cycle[h]+1)%PIN_RING];
+  logic [63:0] si_next = ring_si[h][(abort_cycle[h]+1)%PIN_RING];
+  if (!in_abort.test_mode || next.test_mode) return;
+  aborts_checked[h]++;
+  if (pins_a[3] !== 1'b1 || pins_next[3:1] !== 3'b000 || si_next !== '0)
+    lbist_pin_fail(h, $sformatf(
+                   "power input fell in cycle %0d, so the abort acts in cycle %0d: test_mode %b in that cycle, test_mode %b scan_en %b clk_en %b chain_si %h in the next, expected 1 and 0 0 0 0",
+                   wake_fall_cycle[h], abort_cycle[h], pins_a[3], pins_next[3], pins_next[2],
+                   pins_next[1], si_next));
+endfunction
+
+// pins of every cycle up to t that the model has reached, against the model's outputs
+function automatic void lbist_compare_pins(int unsigned h, longint t);
+  lbm_lbist m = lbist_ref[h];
+  logic [63:0] width_mask = (lbist_chains(h) == 64) ? '1 : (64'(1) << lbist_chains(h)) - 1;
+  longint last = (m.now < t) ? m.now : t;
+  for (longint c = pins_through[h] + 1; c <= last; c++) begin
+    lbm_outputs_t o;
+    logic [3:0] pins = ring_flags[h][c%PIN_RING];
+    logic [63:0] si = ring_si[h][c%PIN_RING] & width_mask;
+    if (t - c >= PIN_RING || !m.trace.exists(c)) begin
+      lbist_pin_fail(h, $sformatf("no pins or no model outputs kept for cycle %0d", c));
+      break;
+    end
+    o = m.trace[c];
+    if (c == abort_cycle[h] + 1) lbist_check_abort(h, last_outputs[h], o);
+    last_outputs[h] = o;
+    pins_compared[h]++;
+    if (pins !== {o.test_mode, o.scan_en, o.clk_en, o.dat_busy} || si !== (o.chain_si & width_mask))
+      lbist_pin_fail(h, $sformatf(
+                     "cycle %0d pins test_mode %b scan_en %b clk_en %b dat_busy %b chain_si %h, model %b %b %b %b %h (%0d cycles after the last start)",
+                     c,
+                     pins[3],
+                     pins[2],
+                     pins[1],
+                     pins[0],
+                     si,
+                     o.test_mode,
+                     o.scan_en,
+                     o.clk_en,
+                     o.dat_busy,
+                     o.chain_si & width_mask,
+                     c - run_start[h]
+                     ));
+  end
+  for (longint c = pins_through[h] + 1; c <= last; c++) m.trace.delete(c);
+  if (last > pins_through[h]) pins_through[h] = last;
+endfunction
+
+// a data commit cut short by a power abort, given to the model with the shifts it had
+function automatic void lbist_data_cut(int unsigned h, longint t);
+  longint first = (dat_shifts[h] > 0) ? dat_first_shift[h] : dat_capture_cycle[h] + 1;
+  if (dat_gap[h] || (dat_capture[h] && dat_capture_cycle[h] != first - 1)) begin
+    fail($sformatf("companion of hub %0d: a data commit cut in cycle %0d had its capture or shifts apart",
+                   h, t));
+    lbist_follow[h] = 1'b0;
+    return;
+  end
+  if (dat_shifts[h] == 0 && !dat_capture[h]) return;
+  lbist_ref[h].data_commit(dat_tdi_bits[h], dat_shifts[h], dat_capture[h], first + dat_shifts[h],
+                           1'b0);
+endfunction
+
 function automatic void lbist_watch(int unsigned h, logic rst_n);
-  logic [MAX_SEGS-1:0] sel = seg_sel_of(h);
-  logic sel_ctl = sel[lbist_ctl_seg(h)];
-  logic sel_dat = sel[lbist_dat_seg(h)];
   longint t;
   lbist_now[h]++;
   t = lbist_now[h];
-  lbist_reset_age[h] = (rst_n === 1'b1) ? 0 : lbist_reset_age[h] + 1;
+  lbist_observe(h, rst_n, t);
+  if (lbist_follow[h]) lbist_compare_pins(h, t);
+endfunction
 
-  // outputs low from the second cycle of reset
+function automatic void lbist_observe(int unsigned h, logic rst_n, longint t);
+  logic [MAX_SEGS-1:0] sel = seg_sel_of(h);
+  logic sel_ctl = sel[lbist_ctl_seg(h)];
+  logic sel_dat = sel[lbist_dat_seg(h)];
+  lbist_reset_age[h] = (rst_n === 1'b1) ? 0 : lbist_reset_age[h] + 1;
+  lbist_record_pins(h, t);
+
+  // outputs low from the second cycle of reset, data busy high
   if (lbist_reset_age[h] >= 2) begin
     if (lbist_test_mode[h] !== 1'b0 || lbist_scan_en[h] !== 1'b0 || lbist_clk_en[h] !== 1'b0 ||
-        lbist_chain_si(h) !== '0 || lbist_dat_busy[h] !== 1'b0 || lbist_ctl_tdo[h] !== 1'b0 ||
+        lbist_chain_si(h) !== '0 || lbist_dat_busy[h] !== 1'b1 || lbist_ctl_tdo[h] !== 1'b0 ||
         lbist_dat_tdo[h] !== 1'b0)
-      lbist_pin_fail(h, "an output not low in reset");
+      lbist_pin_fail(h, "an output other than data busy not low in reset, or data busy low");
   end
 
   // outside test mode the domain sees no clock, scan enable or chain input
@@ -209,40 +325,17 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
 
   if (!lbist_follow[h]) return;
 
+  // power changes, timed from the drive of the power input
+  if (domain_wake[h] !== wake_seen[h]) lbist_power_change(h, t);
+  if (!lbist_follow[h]) return;
+
   // reset held through this cycle's edge
   if (rst_n !== 1'b1) begin
     lbist_ref[h].reset(t);
-    if (abort_open[h]) begin
-      abort_open[h] = 1'b0;
-      lbist_ref[h].set_awake(1'b0, lbist_ref[h].now + 1);
-    end
     ctl_known[h] = '0;
     dat_open[h] = 1'b0;
     return;
   end
-
-  // A change of the power inputs reaches the companion after its synchronizers. A fall in test
-  // mode may take up to 64 cycles to stop the companion, and the signature keeps every chain
-  // shift up to the stop, so the model takes the abort in the cycle test mode falls at the pins.
-  if (domain_wake[h] !== wake_seen[h]) begin
-    wake_seen[h] = domain_wake[h] === 1'b1;
-    abort_open[h] = 1'b0;
-    if (!wake_seen[h]) begin
-      wake_fall_cycle[h] = t;
-      abort_latency[h] = -1;
-      abort_open[h] = lbist_test_mode[h] === 1'b1 || lbist_ref[h].test_mode;
-    end
-    if (!abort_open[h])
-      lbist_ref[h].set_awake(wake_seen[h], (lbist_ref[h].now < t + SYNC_STAGES) ?
-                             t + SYNC_STAGES : lbist_ref[h].now + 1);
-  end
-  if (abort_open[h] && (lbist_test_mode[h] !== 1'b1 || sel_ctl === 1'b1 || sel_dat === 1'b1 ||
-                        t >= wake_fall_cycle[h] + ABORT_CYCLES_BOUND)) begin
-    abort_open[h] = 1'b0;
-    abort_latency[h] = t - wake_fall_cycle[h];
-    lbist_ref[h].set_awake(1'b0, (lbist_ref[h].now < t) ? t : lbist_ref[h].now + 1);
-  end
-  if (abort_open[h]) return;
 
   // data commits are taken whole at their update pulse
   if (sel_dat === 1'b1) begin
@@ -250,26 +343,37 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
       dat_open[h] = 1'b1;
       dat_taken[h] = !lbist_ref[h].dat_busy;
       dat_capture[h] = 1'b0;
+      dat_updated[h] = 1'b0;
+      dat_gap[h] = 1'b0;
+      dat_capture_cycle[h] = -1;
+      dat_first_shift[h] = -1;
       dat_shifts[h] = 0;
       dat_tdi_bits[h] = '0;
       dat_tdo_bits[h] = '0;
     end
-    if (seg_capture[h] === 1'b1) dat_capture[h] = 1'b1;
+    if (seg_capture[h] === 1'b1) begin
+      dat_capture[h] = 1'b1;
+      dat_capture_cycle[h] = t;
+    end
     if (seg_shift[h] === 1'b1 && dat_shifts[h] < LBM_MAX_BITS) begin
+      if (dat_shifts[h] == 0) dat_first_shift[h] = t;
+      else if (t != dat_first_shift[h] + dat_shifts[h]) dat_gap[h] = 1'b1;
       dat_tdi_bits[h][dat_shifts[h]] = seg_tdi[h];
       dat_tdo_bits[h][dat_shifts[h]] = lbist_dat_tdo[h];
       dat_shifts[h]++;
     end
-    if (seg_update[h] === 1'b1 && dat_taken[h])
+    if (seg_update[h] === 1'b1 && dat_taken[h]) begin
+      dat_updated[h] = 1'b1;
       lbist_ref[h].data_commit(dat_tdi_bits[h], dat_shifts[h], dat_capture[h], t);
+    end
     if (dat_taken[h]) return;
   end else begin
+    // a commit without an update pulse ends only by a power abort
+    if (dat_open[h] && dat_taken[h] && !dat_updated[h]) lbist_data_cut(h, t);
     dat_open[h] = 1'b0;
   end
 
-  // the pins in this cycle
   if (lbist_ref[h].now < t) lbist_ref[h].advance(t);
-  if (lbist_ref[h].now == t) lbist_compare_pins(h);
 
   // control register: capture from the model, shift, act at the update edge
   if (sel_ctl === 1'b1) begin
@@ -463,8 +567,8 @@ task automatic lbist_wrap_up(string what);
   for (int h = FIRST_LBIST_HUB; h < NUM_HUBS; h++) begin
     if (lbist_follow[h]) check_domain_counters(h, what);
     if (lbist_follow[h])
-      note($sformatf("%s: companion of hub %0d took %0d control updates; %0d cycles of its pins and %0d captured bits compared with the model",
-                     what, h, ctl_updates[h], pins_compared[h], bits_compared[h]));
+      note($sformatf("%s: companion of hub %0d took %0d control updates; %0d cycles of its pins, %0d power aborts and %0d captured bits compared with the model",
+                     what, h, ctl_updates[h], pins_compared[h], aborts_checked[h], bits_compared[h]));
   end
 endtask
 
@@ -1252,7 +1356,7 @@ task automatic power_case(int unsigned h, bit by_good, bit in_window, string wha
   logic [31:0] signature;
   logic [31:0] count;
   logic [7:0] status;
-  longint fall;
+  int unsigned checked = aborts_checked[h];
   int unsigned waited = 0;
   domain_boot(h);
   lbist_set_fields(h, fields);
@@ -1269,12 +1373,13 @@ task automatic power_case(int unsigned h, bit by_good, bit in_window, string wha
   if (by_good) drive_power(h, 1'b0);
   else if (h == 1) power1.set_wake(1'b0);
   else power2.set_wake(1'b0);
-  fall = lbist_now[h];
-  note($sformatf("%s: power input fell %0d cycles into the run, %s", what, fall - run_start[h],
-                 in_window ? "in a window" : "in a shift group"));
   if (in_window ? lbist_scan_en[h] !== 1'b0 : lbist_scan_en[h] !== 1'b1)
     fail($sformatf("%s: the power input fell outside the wanted part of the run", what));
   ref_cycles(4 * ABORT_CYCLES_BOUND);
+  note($sformatf("%s: power input fell %0d cycles into the run, %s", what,
+                 wake_fall_cycle[h] - run_start[h], in_window ? "in a window" : "in a shift group"));
+  if (aborts_checked[h] != checked + 1)
+    fail($sformatf("%s: no abort of test mode in cycle %0d", what, abort_cycle[h]));
   model_step(STEP_OFF, h);
   check_mem_errors(h);
   if (by_good) begin
@@ -1290,8 +1395,6 @@ task automatic power_case(int unsigned h, bit by_good, bit in_window, string wha
   if (signature !== pin_misr[h])
     fail($sformatf("%s: SIGNATURE %08h, %08h from the chain shifts that reached the domain", what,
                    signature, pin_misr[h]));
-  if (abort_latency[h] < 0 || abort_latency[h] > ABORT_CYCLES_BOUND)
-    fail($sformatf("%s: test mode fell %0d cycles after the power input", what, abort_latency[h]));
   note($sformatf("%s: PATTERN_COUNT %0d and SIGNATURE %08h held, test mode fell %0d cycles after the power input",
                  what, count, signature, abort_latency[h]));
 endtask
@@ -1302,6 +1405,7 @@ task automatic test_lbist_power_off();
   logic [31:0] value;
   logic [7:0] status;
   longint cycles;
+  int unsigned checked;
   mem_setup();
   lbist_begin(HUB, 24, 101);
   lbist_written[HUB] = reset_fields();
@@ -1319,13 +1423,14 @@ task automatic test_lbist_power_off();
   domain_boot(HUB);
   lbist_run(HUB, run_fields(3, 24, 2, 1, 2, 1, 32'h0d0e_0001), "run before a power-off in DONE",
             signature, cycles);
+  checked = aborts_checked[HUB];
   domain_sleep(HUB);
   lbist_read(HUB, LBM_FIELD_SIGNATURE, value, status);
   expect_status(HUB, status, LBM_STATE_ABORTED, LBM_RESULT_OK, "power-off request in DONE");
   if (value !== signature)
     fail($sformatf("power-off in DONE: SIGNATURE %08h, before %08h", value, signature));
-  if (abort_latency[HUB] < 0 || abort_latency[HUB] > ABORT_CYCLES_BOUND)
-    fail($sformatf("power-off in DONE: test mode fell %0d cycles after the request", abort_latency[HUB]));
+  if (aborts_checked[HUB] != checked + 1)
+    fail($sformatf("power-off in DONE: no abort of test mode in cycle %0d", abort_cycle[HUB]));
 
   power_case(HUB, 1'b0, 1'b0, "power-off request in mid-shift");
   power_case(HUB, 1'b0, 1'b1, "power-off request in mid-window");
