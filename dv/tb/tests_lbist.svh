@@ -172,12 +172,12 @@ function automatic void lbist_watch(int unsigned h, logic rst_n);
   t = lbist_now[h];
   lbist_reset_age[h] = (rst_n === 1'b1) ? 0 : lbist_reset_age[h] + 1;
 
-  // outputs low from the second cycle of reset
+  // outputs low from the second cycle of reset, the data segment busy high
   if (lbist_reset_age[h] >= 2) begin
     if (lbist_test_mode[h] !== 1'b0 || lbist_scan_en[h] !== 1'b0 || lbist_clk_en[h] !== 1'b0 ||
-        lbist_chain_si(h) !== '0 || lbist_dat_busy[h] !== 1'b0 || lbist_ctl_tdo[h] !== 1'b0 ||
+        lbist_chain_si(h) !== '0 || lbist_dat_busy[h] !== 1'b1 || lbist_ctl_tdo[h] !== 1'b0 ||
         lbist_dat_tdo[h] !== 1'b0)
-      lbist_pin_fail(h, "an output not low in reset");
+      lbist_pin_fail(h, "an output not at its reset value in reset");
   end
 
   // outside test mode the domain sees no clock, scan enable or chain input
