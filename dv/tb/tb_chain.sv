@@ -3006,11 +3006,7 @@ module tb_chain;
   `include "tests_shift.svh"
   `include "tests_mem.svh"
   `include "tests_lbist.svh"
-  // The open simulator's build of the testbench did not finish within an hour with the compressed
-  // scan tests in it, so they are left out of that build and run in the second simulator only.
-`ifndef VERILATOR
   `include "tests_lbist_scan.svh"
-`endif
 
   // test selection
 
@@ -3081,11 +3077,7 @@ module tb_chain;
         run_shift_test(test_name, found_shift);
         if (!found_shift) run_mem_test(test_name, found_mem);
         if (!found_shift && !found_mem) run_lbist_test(test_name, found_lbist);
-`ifndef VERILATOR
         if (!found_shift && !found_mem && !found_lbist) run_scan_test(test_name, found_scan);
-`else
-        found_scan = 1'b0;
-`endif
         if (found_shift || found_mem || found_lbist || found_scan) begin
         end else if (test_name.len() > 6 && test_name.substr(0, 5) == "noise_") begin
           noise_seed = test_name.substr(6, test_name.len() - 1).atoi();
@@ -3305,5 +3297,7 @@ module tb_chain;
       reg_finished = 1'b1;
     end
   end
+
+  `include "tests_lbist_serve.svh"
 
 endmodule

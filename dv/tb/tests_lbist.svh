@@ -458,7 +458,22 @@ function automatic void check_domain_counters(int unsigned h, string what);
                    what, h, changes, outside, held));
 endfunction
 
+// The wrap-up checks every segment of every hub in loops that the open simulator unrolls, so
+// the tests hand it to a serving process.
+bit wrap_req = 1'b0;
+string wrap_what;
+string wrap_state;
+
 task automatic lbist_wrap_up(string what);
+  while (wrap_req) @(wrap_req);
+  wrap_what = what;
+  wrap_state = process::self().get_randstate();
+  wrap_req = 1'b1;
+  while (wrap_req) @(wrap_req);
+  process::self().set_randstate(wrap_state);
+endtask
+
+task automatic serve_lbist_wrap_up(string what);
   shift_wrap_up(what);
   for (int h = FIRST_LBIST_HUB; h < NUM_HUBS; h++) begin
     if (lbist_follow[h]) check_domain_counters(h, what);

@@ -312,10 +312,43 @@ task automatic scan_status(int unsigned h, int unsigned state, int unsigned resu
   expect_status(h, status, state, result, what);
 endtask
 
+// The configuration, load, commit, read-back, pattern, power and lb3 steps are called from
+// many tests. Each call hands its arguments to a serving process of its own
+// (tests_lbist_serve.svh), so that the open simulator compiles each body once.
+
 // compressed mode fields
+bit scan_configure_req = 1'b0;
+int unsigned scan_configure_hub;
+int unsigned scan_configure_warmup;
+int unsigned scan_configure_length;
+int unsigned scan_configure_pulses;
+int unsigned scan_configure_interval;
+int unsigned scan_configure_settle;
+logic [31:0] scan_configure_mask_lo;
+logic [31:0] scan_configure_mask_hi;
+string scan_configure_state;
+
 task automatic scan_configure(int unsigned h, int unsigned warmup, int unsigned length,
                               int unsigned pulses, int unsigned interval, int unsigned settle,
                               logic [31:0] mask_lo = '0, logic [31:0] mask_hi = '0);
+  while (scan_configure_req) @(scan_configure_req);
+  scan_configure_hub = h;
+  scan_configure_warmup = warmup;
+  scan_configure_length = length;
+  scan_configure_pulses = pulses;
+  scan_configure_interval = interval;
+  scan_configure_settle = settle;
+  scan_configure_mask_lo = mask_lo;
+  scan_configure_mask_hi = mask_hi;
+  scan_configure_state = process::self().get_randstate();
+  scan_configure_req = 1'b1;
+  while (scan_configure_req) @(scan_configure_req);
+  process::self().set_randstate(scan_configure_state);
+endtask
+
+task automatic serve_scan_configure(int unsigned h, int unsigned warmup, int unsigned length,
+                                    int unsigned pulses, int unsigned interval, int unsigned settle,
+                                    logic [31:0] mask_lo = '0, logic [31:0] mask_hi = '0);
   logic [CTL_BITS-1:0] captured;
   scan_warmup[h] = warmup;
   scan_length[h] = length;
@@ -367,8 +400,30 @@ function automatic logic [LBM_MAX_BITS-1:0] scan_draw(int unsigned n);
   return bits;
 endfunction
 
+bit scan_load_req = 1'b0;
+int unsigned scan_load_hub;
+int unsigned scan_load_bank;
+logic [LBM_MAX_BITS-1:0] scan_load_bits;
+int unsigned scan_load_length;
+string scan_load_what;
+string scan_load_state;
+
 task automatic scan_load(int unsigned h, int unsigned bank, logic [LBM_MAX_BITS-1:0] bits,
                          int unsigned n, string what);
+  while (scan_load_req) @(scan_load_req);
+  scan_load_hub = h;
+  scan_load_bank = bank;
+  scan_load_bits = bits;
+  scan_load_length = n;
+  scan_load_what = what;
+  scan_load_state = process::self().get_randstate();
+  scan_load_req = 1'b1;
+  while (scan_load_req) @(scan_load_req);
+  process::self().set_randstate(scan_load_state);
+endtask
+
+task automatic serve_scan_load(int unsigned h, int unsigned bank, logic [LBM_MAX_BITS-1:0] bits,
+                               int unsigned n, string what);
   for (int c = 0; c <= (n - 1) / 256; c++) begin
     word_t data[$];
     word_t cmd[$];
@@ -379,8 +434,30 @@ task automatic scan_load(int unsigned h, int unsigned bank, logic [LBM_MAX_BITS-
   end
 endtask
 
+bit scan_commit_req = 1'b0;
+int unsigned scan_commit_hub;
+int unsigned scan_commit_bank;
+int unsigned scan_commit_length;
+string scan_commit_what;
+bit scan_commit_capture;
+string scan_commit_state;
+
 task automatic scan_commit(int unsigned h, int unsigned bank, int unsigned n, string what,
                            bit capture = 1'b1);
+  while (scan_commit_req) @(scan_commit_req);
+  scan_commit_hub = h;
+  scan_commit_bank = bank;
+  scan_commit_length = n;
+  scan_commit_what = what;
+  scan_commit_capture = capture;
+  scan_commit_state = process::self().get_randstate();
+  scan_commit_req = 1'b1;
+  while (scan_commit_req) @(scan_commit_req);
+  process::self().set_randstate(scan_commit_state);
+endtask
+
+task automatic serve_scan_commit(int unsigned h, int unsigned bank, int unsigned n, string what,
+                                 bit capture = 1'b1);
   scan_model_busy(h);
   commit_now(h, lbist_dat_seg(h), bank, capture, n, what);
 endtask
@@ -396,8 +473,28 @@ task automatic scan_wait_record(int unsigned h, int unsigned count, string what)
 endtask
 
 // read-back against both models
+bit scan_read_back_req = 1'b0;
+int unsigned scan_read_back_hub;
+int unsigned scan_read_back_bank;
+string scan_read_back_what;
+int unsigned scan_read_back_known;
+string scan_read_back_state;
+
 task automatic scan_read_back(int unsigned h, int unsigned bank, string what,
                               output int unsigned known);
+  while (scan_read_back_req) @(scan_read_back_req);
+  scan_read_back_hub = h;
+  scan_read_back_bank = bank;
+  scan_read_back_what = what;
+  scan_read_back_state = process::self().get_randstate();
+  scan_read_back_req = 1'b1;
+  while (scan_read_back_req) @(scan_read_back_req);
+  process::self().set_randstate(scan_read_back_state);
+  known = scan_read_back_known;
+endtask
+
+task automatic serve_scan_read_back(int unsigned h, int unsigned bank, string what,
+                                    output int unsigned known);
   int unsigned n = scan_expect_length[h][bank];
   word_t expect_rsp[$][$];
   int unsigned mismatches = 0;
@@ -448,8 +545,30 @@ task automatic scan_read_back(int unsigned h, int unsigned bank, string what,
 endtask
 
 // one pattern
+bit scan_pattern_req = 1'b0;
+int unsigned scan_pattern_hub;
+int unsigned scan_pattern_bank;
+int unsigned scan_pattern_length;
+string scan_pattern_what;
+int unsigned scan_pattern_known;
+string scan_pattern_state;
+
 task automatic scan_pattern(int unsigned h, int unsigned bank, int unsigned n, string what,
                             output int unsigned known);
+  while (scan_pattern_req) @(scan_pattern_req);
+  scan_pattern_hub = h;
+  scan_pattern_bank = bank;
+  scan_pattern_length = n;
+  scan_pattern_what = what;
+  scan_pattern_state = process::self().get_randstate();
+  scan_pattern_req = 1'b1;
+  while (scan_pattern_req) @(scan_pattern_req);
+  process::self().set_randstate(scan_pattern_state);
+  known = scan_pattern_known;
+endtask
+
+task automatic serve_scan_pattern(int unsigned h, int unsigned bank, int unsigned n, string what,
+                                  output int unsigned known);
   int unsigned recorded_before = scan_recorded[h];
   scan_load(h, bank, scan_draw(n), n, what);
   scan_commit(h, bank, n, what);
@@ -460,8 +579,28 @@ task automatic scan_pattern(int unsigned h, int unsigned bank, int unsigned n, s
 endtask
 
 // patterns on several companions
+bit scan_together_req = 1'b0;
+int unsigned scan_together_hubs[$];
+int unsigned scan_together_count;
+string scan_together_what;
+int scan_together_no_capture;
+string scan_together_state;
+
 task automatic scan_patterns_together(int unsigned hubs[$], int unsigned count, string what,
                                       int no_capture = -1);
+  while (scan_together_req) @(scan_together_req);
+  scan_together_hubs = hubs;
+  scan_together_count = count;
+  scan_together_what = what;
+  scan_together_no_capture = no_capture;
+  scan_together_state = process::self().get_randstate();
+  scan_together_req = 1'b1;
+  while (scan_together_req) @(scan_together_req);
+  process::self().set_randstate(scan_together_state);
+endtask
+
+task automatic serve_scan_patterns_together(int unsigned hubs[$], int unsigned count, string what,
+                                            int no_capture = -1);
   int unsigned recorded_before[NUM_HUBS];
   int unsigned known[NUM_HUBS];
   for (int p = 0; p <= count && !failed; p++) begin
@@ -786,7 +925,24 @@ task automatic scan_check_quiet(int unsigned h, string what);
 endtask
 
 // power off with a data commit in flight
+bit scan_power_req = 1'b0;
+int unsigned scan_power_hub;
+bit scan_power_by_wake;
+bit scan_power_zero_bits;
+string scan_power_state;
+
 task automatic scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
+  while (scan_power_req) @(scan_power_req);
+  scan_power_hub = h;
+  scan_power_by_wake = by_wake;
+  scan_power_zero_bits = zero_bits;
+  scan_power_state = process::self().get_randstate();
+  scan_power_req = 1'b1;
+  while (scan_power_req) @(scan_power_req);
+  process::self().set_randstate(scan_power_state);
+endtask
+
+task automatic serve_scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
   string what = by_wake ? "wake request off" : "power good off";
   int unsigned n;
   int unsigned known;
@@ -1069,8 +1225,28 @@ task automatic lb3_wait_cycle(int unsigned h, longint t);
 endtask
 
 // one probe commit, released some cycles after its START symbol
+bit lb3_probe_req = 1'b0;
+int unsigned lb3_probe_hub;
+int unsigned lb3_probe_release_after;
+bit lb3_probe_accepted;
+longint lb3_probe_select_after_start;
+string lb3_probe_state;
+
 task automatic lb3_probe(int unsigned h, int unsigned release_after, output bit accepted,
                          output longint select_after_start);
+  while (lb3_probe_req) @(lb3_probe_req);
+  lb3_probe_hub = h;
+  lb3_probe_release_after = release_after;
+  lb3_probe_state = process::self().get_randstate();
+  lb3_probe_req = 1'b1;
+  while (lb3_probe_req) @(lb3_probe_req);
+  process::self().set_randstate(lb3_probe_state);
+  accepted = lb3_probe_accepted;
+  select_after_start = lb3_probe_select_after_start;
+endtask
+
+task automatic serve_lb3_probe(int unsigned h, int unsigned release_after, output bit accepted,
+                               output longint select_after_start);
   word_t cmd[$];
   int unsigned code;
   int unsigned waited = 0;
@@ -1183,7 +1359,26 @@ task automatic lb3_fields(int unsigned h, int unsigned warmup, int unsigned leng
 endtask
 
 // two commits back to back
+bit lb3_pair_req = 1'b0;
+int unsigned lb3_pair_hub;
+int unsigned lb3_pair_trial;
+int lb3_pair_offset;
+bit lb3_pair_accepted;
+string lb3_pair_state;
+
 task automatic lb3_trial(int unsigned h, int unsigned trial, output int offset, output bit accepted);
+  while (lb3_pair_req) @(lb3_pair_req);
+  lb3_pair_hub = h;
+  lb3_pair_trial = trial;
+  lb3_pair_state = process::self().get_randstate();
+  lb3_pair_req = 1'b1;
+  while (lb3_pair_req) @(lb3_pair_req);
+  process::self().set_randstate(lb3_pair_state);
+  offset = lb3_pair_offset;
+  accepted = lb3_pair_accepted;
+endtask
+
+task automatic serve_lb3_trial(int unsigned h, int unsigned trial, output int offset, output bit accepted);
   int unsigned n = scan_bits(h);
   int unsigned recorded_before = scan_recorded[h];
   int unsigned code;
