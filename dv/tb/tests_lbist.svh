@@ -288,12 +288,12 @@ function automatic void lbist_observe(int unsigned h, logic rst_n, longint t);
   lbist_reset_age[h] = (rst_n === 1'b1) ? 0 : lbist_reset_age[h] + 1;
   lbist_record_pins(h, t);
 
-  // outputs low from the second cycle of reset, data busy high
+  // outputs low from the second cycle of reset, the data segment busy high
   if (lbist_reset_age[h] >= 2) begin
     if (lbist_test_mode[h] !== 1'b0 || lbist_scan_en[h] !== 1'b0 || lbist_clk_en[h] !== 1'b0 ||
         lbist_chain_si(h) !== '0 || lbist_dat_busy[h] !== 1'b1 || lbist_ctl_tdo[h] !== 1'b0 ||
         lbist_dat_tdo[h] !== 1'b0)
-      lbist_pin_fail(h, "an output other than data busy not low in reset, or data busy low");
+      lbist_pin_fail(h, "an output not at its reset value in reset");
   end
 
   // outside test mode the domain sees no clock, scan enable or chain input
@@ -562,7 +562,22 @@ function automatic void check_domain_counters(int unsigned h, string what);
                    what, h, changes, outside, held));
 endfunction
 
+// The wrap-up checks every segment of every hub in loops that the open simulator unrolls, so
+// the tests hand it to a serving process.
+bit wrap_req = 1'b0;
+string wrap_what;
+string wrap_state;
+
 task automatic lbist_wrap_up(string what);
+  while (wrap_req) @(wrap_req);
+  wrap_what = what;
+  wrap_state = process::self().get_randstate();
+  wrap_req = 1'b1;
+  while (wrap_req) @(wrap_req);
+  process::self().set_randstate(wrap_state);
+endtask
+
+task automatic serve_lbist_wrap_up(string what);
   shift_wrap_up(what);
   for (int h = FIRST_LBIST_HUB; h < NUM_HUBS; h++) begin
     if (lbist_follow[h]) check_domain_counters(h, what);
