@@ -43,14 +43,12 @@ logic scan_decision_busy[NUM_HUBS][$];
 int scan_select_lag[NUM_HUBS] = '{default: -1};
 longint scan_power_fall[NUM_HUBS] = '{default: -1};
 longint scan_quiet_after[NUM_HUBS] = '{default: -1};
-longint scan_test_fall[NUM_HUBS] = '{default: -1};
 logic scan_last_wake[NUM_HUBS] = '{default: 1'b0};
 
 // shifts of the open data commit
 longint scan_open_capture[NUM_HUBS] = '{default: -1};
 longint scan_open_shift_cycles[NUM_HUBS][$];
 bit scan_open_shift_bits[NUM_HUBS][$];
-bit scan_open_shift_busy[NUM_HUBS][$];
 int unsigned scan_aborted_shifts[NUM_HUBS] = '{default: 0};
 bit scan_open_updated[NUM_HUBS] = '{default: 1'b0};
 int unsigned scan_aborted_commits[NUM_HUBS] = '{default: 0};
@@ -161,32 +159,24 @@ function automatic void scan_window_pins(int unsigned h, longint t);
   end
 endfunction
 
-// The chain testbench gives the model a data commit whole at its update pulse. One that a
-// power abort ends has none. The companion takes a data shift in a cycle in which its busy pin
-// is low, except in the cycle in which the abort acts (the last one before test mode falls), so
-// the model's G and shift count are set here from those shifts.
+// A data commit that ends without an update pulse was cut by a power abort, and the companion
+// watcher has given it to the model with the shifts it had. The shifts before the abort cycle
+// are counted here by the specification's rule, for the notes and for the chain input check.
 function automatic void scan_commit_aborted(int unsigned h);
-  logic [31:0] g = lbist_ref[h].generator;
   int unsigned count = 0;
   scan_aborted_commits[h]++;
-  if (scan_power_fall[h] < 0) begin
+  if (scan_power_fall[h] < 0 || abort_cycle[h] < 0) begin
     fail($sformatf("hub %0d: a data commit ended without an update pulse and without a power abort",
                    h));
     return;
   end
-  if (scan_open_capture[h] >= 0) g = '0;
   foreach (scan_open_shift_cycles[h][k]) begin
-    if (scan_open_shift_busy[h][k]) break;
-    if (scan_test_fall[h] >= 0 && scan_open_shift_cycles[h][k] >= scan_test_fall[h] - 1) break;
-    g = lbm_gen_step(g, scan_open_shift_bits[h][k]);
+    if (scan_open_shift_cycles[h][k] >= abort_cycle[h]) break;
     count++;
   end
   scan_aborted_shifts[h] = count;
-  lbist_ref[h].generator = g;
-  lbist_ref[h].shift_count = count;
-  note($sformatf("hub %0d: data commit stopped by a power abort, %0d of its %0d shifts with the busy pin low, the last in cycle %0d after the power input fell",
-                 h, count, scan_open_shift_cycles[h].size(),
-                 (count == 0) ? -1 : scan_open_shift_cycles[h][count-1] - scan_power_fall[h]));
+  note($sformatf("hub %0d: data commit stopped by a power abort in cycle %0d, %0d of its %0d shifts before it",
+                 h, abort_cycle[h], count, scan_open_shift_cycles[h].size()));
 endfunction
 
 // chain inputs after k aborted shifts
@@ -223,11 +213,8 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
   if (scan_last_wake[h] === 1'b1 && wake !== 1'b1) begin
     scan_power_fall[h]  = t;
     scan_quiet_after[h] = -1;
-    scan_test_fall[h]   = -1;
   end
   scan_last_wake[h] = wake;
-  if (scan_power_fall[h] >= 0 && scan_test_fall[h] < 0 && lbist_test_mode[h] === 1'b0)
-    scan_test_fall[h] = t;
   if (scan_power_fall[h] >= 0 && scan_quiet_after[h] < 0 && lbist_test_mode[h] === 1'b0 &&
       lbist_scan_en[h] === 1'b0 && lbist_clk_en[h] === 1'b0 && lbist_chain_si(h) === '0)
     scan_quiet_after[h] = t - scan_power_fall[h];
@@ -240,7 +227,6 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
       scan_open_capture[h] = -1;
       scan_open_shift_cycles[h].delete();
       scan_open_shift_bits[h].delete();
-      scan_open_shift_busy[h].delete();
       scan_open_updated[h] = 1'b0;
       scan_selects[h]++;
       if (scan_record_on[h]) begin
@@ -254,7 +240,6 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
     if (seg_shift[h] === 1'b1) begin
       scan_open_shift_cycles[h].push_back(t);
       scan_open_shift_bits[h].push_back(seg_tdi[h] === 1'b1);
-      scan_open_shift_busy[h].push_back(lbist_dat_busy[h] !== 1'b0);
     end
     if (seg_update[h] === 1'b1) scan_open_updated[h] = 1'b1;
     if (seg_update[h] === 1'b1) begin
@@ -947,6 +932,7 @@ task automatic serve_scan_power_case(int unsigned h, bit by_wake, bit zero_bits)
   int unsigned n;
   int unsigned known;
   int unsigned hubs[$] = '{h};
+  int unsigned checked;
   logic [CTL_BITS-1:0] captured;
   scan_begin(h, 40, 70 + h);
   domain_boot(h);
@@ -955,8 +941,6 @@ task automatic serve_scan_power_case(int unsigned h, bit by_wake, bit zero_bits)
   n = scan_bits(h);
   scan_pattern(h, SCAN_DATA_BANK, n, {what, " pattern 0"}, known);
 
-  // The count of a stopped commit depends on when the stop reached each side, so STATUS is not
-  // read again before the next start.
   lbist_op(h, LBM_OP_NOP, LBM_FIELD_LENGTH, captured);
 
   // The commit in flight, its answer collected after the stop. With zero tester bits G stays 0
@@ -965,6 +949,7 @@ task automatic serve_scan_power_case(int unsigned h, bit by_wake, bit zero_bits)
   sh_drain(what);
   scan_commit(h, SCAN_DATA_BANK, n, {what, " pattern 1"});
   scan_quiet_after[h] = -1;
+  checked = aborts_checked[h];
   if (by_wake) begin
     wait_shifting(h, 300);
     if (!seg_active[h]) fail($sformatf("%s: hub %0d commit not shifting", what, h));
@@ -983,6 +968,8 @@ task automatic serve_scan_power_case(int unsigned h, bit by_wake, bit zero_bits)
   model_step(STEP_OFF, h);
   check_mem_errors(h);
   scan_check_quiet(h, what);
+  if (aborts_checked[h] != checked + 1)
+    fail($sformatf("%s: hub %0d no abort of test mode in cycle %0d", what, h, abort_cycle[h]));
   if (scan_updates[h] != 1) fail($sformatf("%s: hub %0d data segment updated by the aborted commit", what, h));
 
   // asleep with power good
@@ -995,6 +982,13 @@ task automatic serve_scan_power_case(int unsigned h, bit by_wake, bit zero_bits)
   end
   read_chunk(h, SCAN_DATA_BANK, 0, {what, " aborted bank"});
   sh_drain(what);
+
+  // the shift count of the cut commit, the shifts before the abort cycle
+  lbist_op(h, LBM_OP_NOP, LBM_FIELD_STATUS, captured);
+  lbist_op(h, LBM_OP_NOP, LBM_FIELD_STATUS, captured);
+  if (captured[28:16] !== 13'(scan_aborted_shifts[h]))
+    fail($sformatf("%s: hub %0d STATUS shift count %0d after the abort, %0d shifts came before the abort cycle",
+                   what, h, captured[28:16], scan_aborted_shifts[h]));
   lbist_op(h, LBM_OP_START_SCAN, LBM_FIELD_LENGTH, captured);
   expect_status(h, captured[CTL_BITS-1:32], LBM_STATE_ABORTED, LBM_RESULT_OK, {what, " aborted"});
   lbist_op(h, LBM_OP_NOP, LBM_FIELD_LENGTH, captured);
@@ -1015,17 +1009,22 @@ task automatic serve_scan_power_case(int unsigned h, bit by_wake, bit zero_bits)
   scan_summary(h, what);
 endtask
 
-// G after the abort, kept by START_SCAN
+// G after the abort, kept by START_SCAN: the model's G must be G after the shifts before the
+// abort cycle, and the chain inputs in SCAN show it
 task automatic scan_check_aborted_inputs(int unsigned h, string what);
   logic [63:0] width_mask = (64'(1) << lbist_chains(h)) - 1;
-  logic [63:0] si = lbist_chain_si(h) & width_mask;
+  logic [63:0] expected = lbm_phase_shift(lbist_ref[h].generator) & width_mask;
+  logic [63:0] si;
   int unsigned n = scan_aborted_shifts[h];
+  if (expected !== (scan_aborted_inputs(h, n) & width_mask))
+    fail($sformatf("%s: hub %0d the model's G after the abort differs from G after the %0d shifts before the abort cycle",
+                   what, h, n));
   hub_edge(h);
   si = lbist_chain_si(h) & width_mask;
-  if (si === (scan_aborted_inputs(h, n) & width_mask)) return;
+  if (si === expected) return;
   for (int k = 0; k <= n + 4; k++) begin
     if (si === (scan_aborted_inputs(h, k) & width_mask)) begin
-      fail($sformatf("%s: hub %0d chain inputs in SCAN show G after %0d shifts of the aborted commit; %0d shifts came with the busy pin low",
+      fail($sformatf("%s: hub %0d chain inputs in SCAN show G after %0d shifts of the aborted commit; %0d shifts came before the abort cycle",
                      what, h, k, n));
       return;
     end
