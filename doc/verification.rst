@@ -594,6 +594,17 @@ The ``sva_link_*`` entries run link testbenches again with the CRC checkers of t
 Chain tests
 -----------
 
+In the ``lbist_*`` and ``scan_*`` tests the pins of each companion are
+compared in every cycle with ``sbr_lbist_model_pkg``, also during data
+commits and capture windows and after a STOP, an EXIT or a power abort. The
+testbench notes the cycle f in which the power controller model drives
+``i_pwr_good`` or ``i_wake_req`` low, which is always more than a tenth of a
+period from a hub edge, and hands f to the model. By the specification the
+abort acts in cycle f + 2, so test mode must still be high in that cycle and
+every output toward the domain low from cycle f + 3. A data commit that the
+abort cuts short goes to the model with the shifts it had, so G, the
+signature, the shift count and STATUS after the abort are the model's.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76
@@ -788,13 +799,14 @@ Chain tests
        while a run goes on
    * - ``lbist_power_off``
      - the power-off request and a power-good drop, each in mid-shift and in
-       mid-window, with every domain output low within 64 cycles, ABORTED,
-       and PATTERN_COUNT and SIGNATURE held. A power-off request in IDLE
-       changes nothing, and one in DONE aborts.
+       mid-window, with the abort in the specified cycle, ABORTED, and
+       PATTERN_COUNT and SIGNATURE held. A power-off request in IDLE changes
+       nothing, and one in DONE aborts.
    * - ``lbist_reset``
      - LB2: hub 2 reset with its companion in mid-run, every companion output
-       low from the second reset cycle, the domain held in reset with its
-       cells cleared until its next wake, and a run from the start passing
+       low from the second reset cycle except ``o_dat_busy``, which is high,
+       the domain held in reset with its cells cleared until its next wake,
+       and a run from the start passing
    * - ``lbist_limits``
      - runs of one shift per group, of one pulse without settle cycles, of the
        longest window at rate 8, with a chain length above every chain and
@@ -839,17 +851,18 @@ Chain tests
        equal the model.
    * - ``scan_power_off``
      - a power-good drop on hub 1 and a power-off request on hub 2 while a
-       data commit shifts. Test mode, scan enable and clock enable fall within
-       64 cycles, the companion reports ABORTED, the hub's commit ends with
-       no update pulse and its bank answers ABORTED, a start is refused while
-       the domain sleeps and a data commit is answered BUSY, and compressed
-       mode works again after the next wake.
+       data commit shifts. The abort acts in the specified cycle, the
+       companion reports ABORTED with the shift count of the shifts before
+       the abort cycle in STATUS, the hub's commit ends with no update pulse
+       and its bank answers ABORTED, a start is refused while the domain
+       sleeps and a data commit is answered BUSY, and compressed mode works
+       again after the next wake.
    * - ``scan_abort_generator``
      - the commit of ``scan_power_off`` with random tester bits. G must hold
-       the steps of every shift of the stopped commit that came with the
-       busy pin low before the cycle in which the abort acts, and START_SCAN keeps it, so the chain inputs in SCAN
-       show it until the next capture pulse. In ``scan_power_off`` the
-       stopped commit carries zero bits, which keep G at 0.
+       the steps of every shift of the stopped commit before the abort cycle,
+       and START_SCAN keeps it, so the chain inputs in SCAN show it until the
+       next capture pulse. In ``scan_power_off`` the stopped commit carries
+       zero bits, which keep G at 0.
    * - ``scan_boot``
      - compressed patterns on hub 1 while its march boot repairs four
        instances, both results equal to their models
