@@ -202,13 +202,16 @@ function automatic void lbist_power_change(int unsigned h, longint t);
 endfunction
 
 function automatic void lbist_record_pins(int unsigned h, longint t);
-  ring_flags[h][t%PIN_RING] = {lbist_test_mode[h], lbist_scan_en[h], lbist_clk_en[h], lbist_dat_busy[h]};
+  ring_flags[h][t%PIN_RING] = {
+    lbist_test_mode[h], lbist_scan_en[h], lbist_clk_en[h], lbist_dat_busy[h]
+  };
   ring_si[h][t%PIN_RING] = lbist_chain_si(h);
 endfunction
 
 // the pins toward the domain in the cycles around an abort: test mode still high in cycle a if
 // the model had it, and every output toward the domain low in cycle a + 1
-function automatic void lbist_check_abort(int unsigned h, lbm_outputs_t in_abort, lbm_outputs_t next);
+function automatic void lbist_check_abort(int unsigned h, lbm_outputs_t in_abort,
+                                          lbm_outputs_t next);
   logic [3:0] pins_a = ring_flags[h][abort_cycle[h]%PIN_RING];
   logic [3:0] pins_next = ring_flags[h][(abort_cycle[h]+1)%PIN_RING];
   logic [63:0] si_next = ring_si[h][(abort_cycle[h]+1)%PIN_RING];
@@ -583,7 +586,8 @@ task automatic serve_lbist_wrap_up(string what);
     if (lbist_follow[h]) check_domain_counters(h, what);
     if (lbist_follow[h])
       note($sformatf("%s: companion of hub %0d took %0d control updates; %0d cycles of its pins, %0d power aborts and %0d captured bits compared with the model",
-                     what, h, ctl_updates[h], pins_compared[h], aborts_checked[h], bits_compared[h]));
+                     what, h, ctl_updates[h], pins_compared[h], aborts_checked[h],
+                     bits_compared[h]));
   end
 endtask
 
@@ -1392,7 +1396,8 @@ task automatic power_case(int unsigned h, bit by_good, bit in_window, string wha
     fail($sformatf("%s: the power input fell outside the wanted part of the run", what));
   ref_cycles(4 * ABORT_CYCLES_BOUND);
   note($sformatf("%s: power input fell %0d cycles into the run, %s", what,
-                 wake_fall_cycle[h] - run_start[h], in_window ? "in a window" : "in a shift group"));
+                 wake_fall_cycle[h] - run_start[h],
+                 in_window ? "in a window" : "in a shift group"));
   if (aborts_checked[h] != checked + 1)
     fail($sformatf("%s: no abort of test mode in cycle %0d", what, abort_cycle[h]));
   model_step(STEP_OFF, h);
