@@ -1128,6 +1128,38 @@ Every output is driven by a flip-flop. Every chain output is sampled by a
 flip-flop before compaction. The hub's ``i_seg_busy`` bit of the control
 segment is tied low.
 
+A segment signal between the hub and the companion must settle within one
+clock period less the clock uncertainty of 50 ps (2,033 ps at 480 MHz). The
+period is split between the driving and the receiving side as given below.
+The constraints of each side take the other side's share as the delay outside
+the block, and the hub applies the same figures to all of its segment pins.
+No segment signal may change earlier than 50 ps after the rising clock edge,
+which both sides take as the minimum delay.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 14 20 20
+
+   * - signals
+     - driven by
+     - driving side
+     - receiving side
+   * - ``o_seg_sel`` bits, ``o_seg_capture``, ``o_seg_shift``,
+       ``o_seg_update``, ``o_seg_tdi`` of the hub
+     - hub
+     - 900 ps
+     - 1,133 ps
+   * - ``o_ctl_tdo``, ``o_dat_tdo``, ``o_dat_busy``
+     - companion
+     - 700 ps
+     - 1,333 ps
+
+The hub decodes its segment controls from its state, and the companion
+decodes them again before its control register, so both sides of the first
+row hold logic. The companion's segment outputs come from flip-flops, and the
+hub's share of the second row covers its busy check and the staging RAM's
+data input.
+
 Domain side
 ~~~~~~~~~~~
 
@@ -1580,10 +1612,13 @@ Each power input passes two synchronizer stages. Let edge k be the first
 rising edge of ``i_clk`` that samples a fallen ``i_pwr_good`` or
 ``i_wake_req`` into the first stage. The second stage takes it at edge k + 1,
 so the domain is not awake in cycle a, the cycle that begins at edge k + 1,
-and the abort acts in cycle a as an op acts in cycle v: no chain shift is
-taken and G takes no step in cycle a, and ``o_test_mode``, ``o_scan_en``,
+and the abort acts in cycle a as an op acts in cycle v: G takes no step and
+no data shift is taken in cycle a, a chain shift already at the pins in cycle
+a still reaches the domain, and ``o_test_mode``, ``o_scan_en``,
 ``o_clk_en`` and ``o_chain_si`` are low and the state is ABORTED from cycle
-a + 1, which begins at edge k + 2. A fall within the setup time of edge k may
+a + 1, which begins at edge k + 2. The data segment ignores a capture, a
+shift or an update in cycle a, as it does while busy, so an update in that
+cycle neither checks the shift count nor starts a window. A fall within the setup time of edge k may
 be sampled at edge k + 1 instead, which moves cycle a one cycle later. Every
 output toward the domain is therefore low at most four edges after the fall,
 well within the 64 cycles that the domain may assume. Testbenches change the

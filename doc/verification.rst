@@ -271,7 +271,8 @@ Testbenches
        run and compressed patterns planned by the reference model are
        replayed into the domain, and the signature, the chain inputs and the
        bank bits are recomputed from the domain's own chain outputs. The
-       control register is checked against values worked out from the
+       control register, and the pins and generator around a STOP, an EXIT
+       and a power abort, are checked against values worked out from the
        specification.
    * - ``tb_lbist``
      - ``sbr_lbist`` at 1, 32, 40 and 64 chains, with ``sbr_domain`` on its
@@ -282,9 +283,9 @@ Testbenches
        cycle from the specification's formulas, and a scoreboard recomputes
        the chain inputs, the data segment's bit and the MISR from the
        domain's own chain outputs. The control register is predicted from
-       the specification, and captures, results, signatures, bank bits and
-       loaded cells are also checked against ``sbr_lbist_model_pkg``. The
-       tests are listed below.
+       the specification. The pins of every cycle, captures, results,
+       signatures, bank bits and loaded cells are also checked against
+       ``sbr_lbist_model_pkg``. The tests are listed below.
    * - ``tb_chain``
      - three ``sbr_top`` hubs (HUB_ID 1, 2, 3)
      - Tester model, wire models, APB master per hub, segment models, SRAM
@@ -394,12 +395,22 @@ Where the specification leaves a choice, the model makes these:
   starts again from zero.
 - PATTERN_COUNT holds the new count from cycle r + 1 of a window, as the
   specification says.
-- After STOP in cycle v, the MISR steps of chain shifts up to cycle v still
-  complete. A generator step requested in cycle v itself is not taken, as the
-  specification says.
 - The MISR step of a chain shift in cycle c is seen from cycle c + 2.
-- A fall of the domain's power in test mode drops test mode in the cycle the
-  model is told of it, although the companion may take up to 64 cycles.
+- A data capture in the cycle of a power abort still clears G. A data
+  commit's update in that cycle still checks the shift count and may set the
+  length error flag, but starts no window. A data shift in that cycle is not
+  counted in STATUS, because it is not taken.
+
+A test tells the model of a power change with ``power_input(awake, cycle)``,
+where cycle is the one in which the power input changes at the synchronizer,
+away from its edges, and awake is the state of both inputs after it. The
+synchronized value holds from cycle + 2. A fall while test mode is high aborts
+in that cycle a, as the specification states, and the return value is a.
+``set_awake(awake, cycle)`` serves a testbench that sees the abort at the
+pins. It sets the synchronized value from that cycle and aborts in the cycle
+before it, so test mode is low from the given cycle. In the cycle of a STOP,
+an EXIT or an abort the model takes neither a generator step nor a data
+shift.
 
 Logic BIST companion tests
 --------------------------
@@ -409,12 +420,23 @@ with the tops ``tb_lbist_1``, ``tb_lbist_32``, ``tb_lbist_40`` and
 ``tb_lbist_64``. Its entries start the companion from random values
 (``start=random module=sbr_lbist``). Every cycle is checked against the
 prediction: ``o_test_mode``, ``o_scan_en``, ``o_clk_en`` and ``o_dat_busy``,
-every output low from the first reset edge, ``o_chain_si`` equal to the
-phase shifter of the generator of the cycle before in test mode and low
-outside it, ``o_dat_tdo`` equal to the compacted chain outputs of two cycles
-before, and ``o_scan_en`` steady in every cycle with ``o_clk_en`` high. At the
-first pulse of every window the domain's cells are compared with the chain
-inputs of the load.
+every output low and ``o_dat_busy`` high from the first reset edge,
+``o_chain_si`` equal to the phase shifter of the generator of the cycle
+before in test mode and low outside it, ``o_dat_tdo`` equal to the compacted
+chain outputs of two cycles before, and ``o_scan_en`` steady in every cycle
+with ``o_clk_en`` high. The same pins are compared with the reference model
+in every cycle. At the first pulse of every window the domain's cells are
+compared with the chain inputs of the load.
+
+STOP, EXIT and a power abort are predicted at their exact cycle. A power
+input is driven low 3 ns after a rising edge, in cycle f, so the abort acts
+in cycle a = f + 2 and the outputs toward the domain are low from a + 1. In
+cycle a itself the pins keep the prediction of the run, and no generator step
+requested in a and no data shift in a is taken. The generator, the
+signature, PATTERN_COUNT, the shift count and every control capture stay
+checked after a halt. The generator shows on ``o_chain_si`` in STOPPED, and
+after an EXIT or an abort the tests enter compressed mode, which keeps G, to
+show it.
 
 .. list-table::
    :header-rows: 1
@@ -466,38 +488,46 @@ inputs of the load.
      - the next commit decided at each offset 1 to 10 after an update, in
        three window shapes, refused or run whole
    * - ``unit_lbist_stop``
-     - STOP on a shift, between shifts and in each part of a window, EXIT in
-       a shift group and a window, and a commit without capture continuing
-       the generator after DONE and after a STOP
+     - STOP on a shift, between shifts (with a generator step requested in
+       the op's cycle) and in each part of a window, EXIT in a shift group,
+       with a step requested in its cycle, and in a window, and a commit
+       without capture continuing the generator after DONE and after a STOP
    * - ``unit_lbist_power``
-     - each power input alone falling in every state, the other one in
-       ABORTED, and starts and writes refused while the domain is not awake
+     - each power input alone falling in every state, in BIST with a step
+       requested in cycle a or a chain shift in it, in SCAN with a data shift
+       in it, the other input in ABORTED, starts and writes refused while
+       the domain is not awake, and the generator and signature afterwards
    * - ``unit_lbist_reset_run``
      - a reset in BIST, WINDOW, DONE, STOPPED and inside a data commit, a
        control commit whose capture or first shift is in the first cycle
        after reset, the fields afterwards, the domain held in reset, and a
        whole run after it
+   * - ``unit_lbist_reset_first``
+     - an update alone in the first cycle after reset, after a reset in IDLE
+       and after one that cut a control commit holding WRITE in the shift
+       register, in IDLE and in mid-run, each followed by reads of SEED,
+       STATUS and PATTERNS. A capture, and a WRITE whose first shift is in
+       that cycle, after a reset in IDLE, in a window and after a cut commit
+   * - ``unit_lbist_reset_data``
+     - a data commit driven on through a reset in mid-shift, and data commits
+       with and without capture from the first cycle after a reset in IDLE
+       and after a reset that cut a data commit, each ignored. STATUS and G
+       in compressed mode afterwards show that no shift was taken
    * - ``unit_lbist_random_1`` to ``_3``
      - 200 random actions each: writes of any field and value, starts, STOP,
        EXIT, NOP and unassigned ops at random cycles, patterns of random
        length with and without capture, data commits against a high busy bit,
-       a fall of either power input, and resets with a control commit in the
-       first cycle after them
+       a fall of either power input, and resets followed in their first
+       cycle by nothing, a WRITE, an update alone or a data commit
    * - ``unit_lbist_c1_*``, ``unit_lbist_c32_mask``, ``unit_lbist_c40_*``,
        ``unit_lbist_c64_*``
      - the tests of their names at the other sizes
 
-The specification now says that a generator step requested in the update
-cycle of a STOP or EXIT is not taken, and the model follows it. The
-testbench's own prediction still allows both values of the generator until
-the chain inputs show one, prints which, and after the reading without the
-step leaves the model's signature, bank bits and cells unchecked until the
-next START_BIST or reset. The same holds after a power abort, because the
-model drops test mode in the cycle a power fall reaches it while the
-companion may take up to 64 cycles. Making the testbench's prediction strict
-is left open. An update in the first cycle after reset is not
-tested, because the contents of the control shift register after reset are
-not specified.
+In the data segment tests the testbench drives commits that the hub would
+refuse, against a high busy bit, to show that the companion ignores them.
+That the hub answers BUSY to a commit naming a segment whose ``i_seg_busy``
+bit is high when it decides is shown by ``unit_engine`` (its segment busy
+part).
 
 Link port tests
 ---------------
@@ -894,8 +924,12 @@ the targets below. The tools that run them and their settings are listed in
        ``make synth``.
    * - ``make pnr-gl``
      - The tests of ``dv/tests/cases/gate.list`` run on the synthesized
-       netlist in the second simulator, four-state from unknown values and
-       without cell delays, with the PDK's RVT cell models.
+       netlists of the hub and of the logic BIST companion at 32 chains in
+       the second simulator, four-state from unknown values and without cell
+       delays, with the PDK's RVT cell models. The companion's netlist is
+       ``build/pnr/sbr_lbist/synth/sbr_lbist.v`` unless
+       ``GL_LBIST_NETLIST`` names another one, such as that of
+       ``make synth-lbist`` (``build/synth/sbr_lbist/sbr_lbist.v``).
 
 The gate-level tests are:
 
@@ -911,6 +945,17 @@ The gate-level tests are:
      - the netlist alone (``dv/gate/tb_reset_x.sv``) from unknown state
        through a reset of one and of 16 cycles, with every control output
        known from the first reset edge to 2,000 cycles after reset
+   * - ``gate_chain_lbist_signature``
+     - the chain test ``lbist_signature`` with the companion netlist in place
+       of hub 1's companion
+   * - ``gate_chain_scan_random``, ``gate_chain_scan_busy_outside``
+     - the chain tests ``scan_random`` and ``scan_busy_outside`` with the
+       companion netlist in place of hub 1's companion
+   * - ``gate_lbist_reset_x_1``, ``gate_lbist_reset_x_16``
+     - the companion netlist alone (``dv/gate/tb_lbist_reset_x.sv``) from
+       unknown state through a reset of one and of 16 cycles, with every
+       output known and at its reset value from the first reset edge to
+       2,000 cycles after reset
 
 Hub 1 of the chain testbench has the sizes of the default build but
 ``HUB_ID`` 2. The gate-level file list ``dv/gate/tb_chain_gate.f`` defines
@@ -926,6 +971,24 @@ staging RAM macros are simulated by ``dv/gate/fakeram7_256x32.sv``, which
 has the pins of the macro's LEF and Liberty views and, like the model in the
 RAM wrapper, drives ``rd_out`` only in the cycle after a read.
 
+The companion of hub 1 has 32 chains, the size of ``make synth-lbist``. The
+file list ``dv/gate/tb_chain_lbist_gate.f`` defines ``SBR_LBIST1_TOP`` as the
+wrapper ``sbr_lbist_gl``, which places the companion netlist there, renamed
+``sbr_lbist_netlist``, and delays every output by 50 ps for the reason given
+above. The netlist has no parameters, so the wrapper refuses any
+``NUM_CHAINS`` other than 32. The three hubs and the companion of hub 2 stay
+RTL. The chain testbench's model predicts the companion's pins, control
+answers, compressed responses and signatures exactly as in the RTL runs.
+
+No entry of the gate-level list starts from random values. The simulator's
+two-state start can be given the netlist's module, but it then runs the
+netlist in two states. The cell models are pessimistic about unknown values,
+so a value that the four-state run gives as 0 or 1 is the value of every
+start, and a pass from unknown values covers every random start. The RTL runs
+need the random start because an ``if`` or ``case`` in the RTL can take an
+unknown condition as false and hide a state that reset leaves alone, and the
+netlist has no such statements.
+
 The reset test drives every input to its idle value: both receive wires
 low, ``i_pwr_good`` high, ``i_wake_req`` low, APB idle, and the test bus read
 data and the chain and segment returns 0. ``i_rst_n`` is unknown until the
@@ -938,6 +1001,17 @@ test checks that these outputs are 0 or 1: both send wires, ``o_tb_sel``,
 ``o_tb_we``, ``o_rep_shift``, ``o_rep_update``, ``o_seg_sel``,
 ``o_seg_capture``, ``o_seg_shift``, ``o_seg_update``, ``o_mem_ready``,
 ``o_wake_ack``, ``o_irq``, ``o_pready`` and ``o_pslverr``.
+
+The companion's reset test drives ``i_pwr_good`` high, ``i_wake_req`` low,
+both segment selects, capture, shift, update and TDI low and the chain
+outputs 0, and drives ``i_rst_n`` as the hub's reset test does. A quarter
+period after every rising edge it checks that ``o_test_mode``,
+``o_scan_en``, ``o_clk_en``, ``o_chain_si``, ``o_ctl_tdo``, ``o_dat_tdo`` and
+``o_dat_busy`` are 0 or 1, that the four outputs toward the domain are low
+and that ``o_dat_busy`` is high. In reset it also checks that both segment
+outputs are low. These are the values of reset and of IDLE in section "Stop,
+power and reset" of the interface specification, and with the domain asleep
+the companion stays in IDLE.
 
 Measured figures
 ~~~~~~~~~~~~~~~~
@@ -969,6 +1043,46 @@ only, also passed.
    * - ``gate_reset_x_1``, ``gate_reset_x_16``
      - synthesized
      - pass, 1 s each
+
+The companion's gate-level tests were run with ``make pnr-gl JOBS=2`` on
+the netlists of ``make synth`` and ``make synth-lbist`` of this RTL (the
+companion at 32 chains has 1,658 cells and 350 flip-flops), with
+``GL_NETLIST`` and ``GL_LBIST_NETLIST`` naming them. The chain testbench of
+this release still checks ``o_dat_busy`` low in reset, where the interface
+specification has it high, so in that run every chain test stopped at cycle 2
+on that check, the hub's ``gate_chain_mem_boot_shift`` included, and the
+companion's three chain tests are listed in
+``dv/tests/known_failures.list``. The chain tests below were therefore run
+once more, one at a time, with that check alone changed to expect
+``o_dat_busy`` high. The RTL times are those of the same test in the second
+simulator with the RTL companion, also from unknown values. The machine was
+shared and loaded, so the user CPU time is given beside the wall time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - test
+     - netlist
+     - result
+   * - ``gate_chain_lbist_signature``
+     - synthesized
+     - pass, 53 s (39 s CPU), RTL 53 s (40 s CPU)
+   * - ``gate_chain_scan_random``
+     - synthesized
+     - pass, 72 s (57 s CPU), RTL 62 s (50 s CPU)
+   * - ``gate_chain_scan_busy_outside``
+     - synthesized
+     - pass, 30 s (21 s CPU), RTL 35 s (29 s CPU)
+   * - ``gate_lbist_reset_x_1``, ``gate_lbist_reset_x_16``
+     - synthesized
+     - pass, under 1 s each
+
+With the changed check, ``gate_chain_mem_boot_shift`` also passed. A copy of
+the companion netlist with the data input of one MISR flip-flop
+(``u_cmp.misr_r[5]``) tied low failed ``gate_chain_lbist_signature`` at the
+capture of hub 1's signature, which shows that hub 1's companion is the
+netlist and that its signature is compared with the model.
 
 Coverage
 --------

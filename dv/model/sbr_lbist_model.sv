@@ -704,7 +704,7 @@ package sbr_lbist_model_pkg;
       longint first = update_cycle - length;
       if ((length == 0 && updated) || length > LBM_MAX_BITS)
         $fatal(1, "model: commit of %0d bits", length);
-      if (first - 1 < now) $fatal(1, "model: data commit starts before cycle %0d", now);
+      if (first - capture < now) $fatal(1, "model: data commit starts before cycle %0d", now);
       if (capture) hub_event[first-1] = EVENT_CAPTURE;
       for (int unsigned k = 0; k < length; k++) begin
         hub_event[first+k] = EVENT_SHIFT;
@@ -895,6 +895,7 @@ package sbr_lbist_model_pkg;
       int unsigned shift_count_now = shift_count;
       bit stepped = 0;
       bit halt = 0;
+      bit abort = (!awake || abort_at.exists(t)) && mode != MODE_IDLE;
 
       // domain edge, with the chain outputs that stood before it
       for (int unsigned c = 0; c < num_chains; c++) begin
@@ -921,8 +922,8 @@ package sbr_lbist_model_pkg;
       sample = so;
       sample_unknown = so_unknown;
 
-      // data segment, ignored while busy
-      if (event_kind != 0 && mode == MODE_SCAN && !dat_busy) begin
+      // data segment, ignored while busy and in the cycle of a power abort
+      if (event_kind != 0 && mode == MODE_SCAN && !dat_busy && !abort) begin
         case (event_kind)
           EVENT_CAPTURE: begin
             generator   = '0;
@@ -934,7 +935,7 @@ package sbr_lbist_model_pkg;
             commit_open = 1;
             if (shift_count >= fields.warmup) chain_shift_due[t+2] = 1;
             generator = lbm_gen_step(generator_now, hub_bit[t]);
-            stepped = 1;
+            stepped   = 1;
             shift_count++;
           end
           default: begin
@@ -963,7 +964,7 @@ package sbr_lbist_model_pkg;
         apply_op(op_word[t]);
         op_word.delete(t);
       end
-      if ((!awake || abort_at.exists(t)) && mode != MODE_IDLE) begin
+      if (abort && mode != MODE_IDLE) begin
         end_activity(MODE_IDLE, LBM_STATE_ABORTED);
         halt = 1;
       end
