@@ -410,7 +410,9 @@ in that cycle a, as the specification states, and the return value is a.
 pins. It sets the synchronized value from that cycle and aborts in the cycle
 before it, so test mode is low from the given cycle. In the cycle of a STOP,
 an EXIT or an abort the model takes neither a generator step nor a data
-shift.
+shift. A data commit that a power abort cuts short has no update pulse, and
+``data_commit`` takes it with ``updated`` 0, its capture and shifts placed as
+they came.
 
 Logic BIST companion tests
 --------------------------
