@@ -43,14 +43,12 @@ logic scan_decision_busy[NUM_HUBS][$];
 int scan_select_lag[NUM_HUBS] = '{default: -1};
 longint scan_power_fall[NUM_HUBS] = '{default: -1};
 longint scan_quiet_after[NUM_HUBS] = '{default: -1};
-longint scan_test_fall[NUM_HUBS] = '{default: -1};
 logic scan_last_wake[NUM_HUBS] = '{default: 1'b0};
 
 // shifts of the open data commit
 longint scan_open_capture[NUM_HUBS] = '{default: -1};
 longint scan_open_shift_cycles[NUM_HUBS][$];
 bit scan_open_shift_bits[NUM_HUBS][$];
-bit scan_open_shift_busy[NUM_HUBS][$];
 int unsigned scan_aborted_shifts[NUM_HUBS] = '{default: 0};
 bit scan_open_updated[NUM_HUBS] = '{default: 1'b0};
 int unsigned scan_aborted_commits[NUM_HUBS] = '{default: 0};
@@ -161,32 +159,24 @@ function automatic void scan_window_pins(int unsigned h, longint t);
   end
 endfunction
 
-// The chain testbench gives the model a data commit whole at its update pulse. One that a
-// power abort ends has none. The companion takes a data shift in a cycle in which its busy pin
-// is low, except in the cycle in which the abort acts (the last one before test mode falls), so
-// the model's G and shift count are set here from those shifts.
+// A data commit that ends without an update pulse was cut by a power abort, and the companion
+// watcher has given it to the model with the shifts it had. The shifts before the abort cycle
+// are counted here by the specification's rule, for the notes and for the chain input check.
 function automatic void scan_commit_aborted(int unsigned h);
-  logic [31:0] g = lbist_ref[h].generator;
   int unsigned count = 0;
   scan_aborted_commits[h]++;
-  if (scan_power_fall[h] < 0) begin
+  if (scan_power_fall[h] < 0 || abort_cycle[h] < 0) begin
     fail($sformatf("hub %0d: a data commit ended without an update pulse and without a power abort",
                    h));
     return;
   end
-  if (scan_open_capture[h] >= 0) g = '0;
   foreach (scan_open_shift_cycles[h][k]) begin
-    if (scan_open_shift_busy[h][k]) break;
-    if (scan_test_fall[h] >= 0 && scan_open_shift_cycles[h][k] >= scan_test_fall[h] - 1) break;
-    g = lbm_gen_step(g, scan_open_shift_bits[h][k]);
+    if (scan_open_shift_cycles[h][k] >= abort_cycle[h]) break;
     count++;
   end
   scan_aborted_shifts[h] = count;
-  lbist_ref[h].generator = g;
-  lbist_ref[h].shift_count = count;
-  note($sformatf("hub %0d: data commit stopped by a power abort, %0d of its %0d shifts with the busy pin low, the last in cycle %0d after the power input fell",
-                 h, count, scan_open_shift_cycles[h].size(),
-                 (count == 0) ? -1 : scan_open_shift_cycles[h][count-1] - scan_power_fall[h]));
+  note($sformatf("hub %0d: data commit stopped by a power abort in cycle %0d, %0d of its %0d shifts before it",
+                 h, abort_cycle[h], count, scan_open_shift_cycles[h].size()));
 endfunction
 
 // chain inputs after k aborted shifts
@@ -223,11 +213,8 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
   if (scan_last_wake[h] === 1'b1 && wake !== 1'b1) begin
     scan_power_fall[h]  = t;
     scan_quiet_after[h] = -1;
-    scan_test_fall[h]   = -1;
   end
   scan_last_wake[h] = wake;
-  if (scan_power_fall[h] >= 0 && scan_test_fall[h] < 0 && lbist_test_mode[h] === 1'b0)
-    scan_test_fall[h] = t;
   if (scan_power_fall[h] >= 0 && scan_quiet_after[h] < 0 && lbist_test_mode[h] === 1'b0 &&
       lbist_scan_en[h] === 1'b0 && lbist_clk_en[h] === 1'b0 && lbist_chain_si(h) === '0)
     scan_quiet_after[h] = t - scan_power_fall[h];
@@ -240,7 +227,6 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
       scan_open_capture[h] = -1;
       scan_open_shift_cycles[h].delete();
       scan_open_shift_bits[h].delete();
-      scan_open_shift_busy[h].delete();
       scan_open_updated[h] = 1'b0;
       scan_selects[h]++;
       if (scan_record_on[h]) begin
@@ -254,7 +240,6 @@ function automatic void scan_watch(int unsigned h, logic rst_n);
     if (seg_shift[h] === 1'b1) begin
       scan_open_shift_cycles[h].push_back(t);
       scan_open_shift_bits[h].push_back(seg_tdi[h] === 1'b1);
-      scan_open_shift_busy[h].push_back(lbist_dat_busy[h] !== 1'b0);
     end
     if (seg_update[h] === 1'b1) scan_open_updated[h] = 1'b1;
     if (seg_update[h] === 1'b1) begin
@@ -312,10 +297,43 @@ task automatic scan_status(int unsigned h, int unsigned state, int unsigned resu
   expect_status(h, status, state, result, what);
 endtask
 
+// The configuration, load, commit, read-back, pattern, power and lb3 steps are called from
+// many tests. Each call hands its arguments to a serving process of its own
+// (tests_lbist_serve.svh), so that the open simulator compiles each body once.
+
 // compressed mode fields
+bit scan_configure_req = 1'b0;
+int unsigned scan_configure_hub;
+int unsigned scan_configure_warmup;
+int unsigned scan_configure_length;
+int unsigned scan_configure_pulses;
+int unsigned scan_configure_interval;
+int unsigned scan_configure_settle;
+logic [31:0] scan_configure_mask_lo;
+logic [31:0] scan_configure_mask_hi;
+string scan_configure_state;
+
 task automatic scan_configure(int unsigned h, int unsigned warmup, int unsigned length,
                               int unsigned pulses, int unsigned interval, int unsigned settle,
                               logic [31:0] mask_lo = '0, logic [31:0] mask_hi = '0);
+  while (scan_configure_req) @(scan_configure_req);
+  scan_configure_hub = h;
+  scan_configure_warmup = warmup;
+  scan_configure_length = length;
+  scan_configure_pulses = pulses;
+  scan_configure_interval = interval;
+  scan_configure_settle = settle;
+  scan_configure_mask_lo = mask_lo;
+  scan_configure_mask_hi = mask_hi;
+  scan_configure_state = process::self().get_randstate();
+  scan_configure_req = 1'b1;
+  while (scan_configure_req) @(scan_configure_req);
+  process::self().set_randstate(scan_configure_state);
+endtask
+
+task automatic serve_scan_configure(int unsigned h, int unsigned warmup, int unsigned length,
+                                    int unsigned pulses, int unsigned interval, int unsigned settle,
+                                    logic [31:0] mask_lo = '0, logic [31:0] mask_hi = '0);
   logic [CTL_BITS-1:0] captured;
   scan_warmup[h] = warmup;
   scan_length[h] = length;
@@ -367,8 +385,30 @@ function automatic logic [LBM_MAX_BITS-1:0] scan_draw(int unsigned n);
   return bits;
 endfunction
 
+bit scan_load_req = 1'b0;
+int unsigned scan_load_hub;
+int unsigned scan_load_bank;
+logic [LBM_MAX_BITS-1:0] scan_load_bits;
+int unsigned scan_load_length;
+string scan_load_what;
+string scan_load_state;
+
 task automatic scan_load(int unsigned h, int unsigned bank, logic [LBM_MAX_BITS-1:0] bits,
                          int unsigned n, string what);
+  while (scan_load_req) @(scan_load_req);
+  scan_load_hub = h;
+  scan_load_bank = bank;
+  scan_load_bits = bits;
+  scan_load_length = n;
+  scan_load_what = what;
+  scan_load_state = process::self().get_randstate();
+  scan_load_req = 1'b1;
+  while (scan_load_req) @(scan_load_req);
+  process::self().set_randstate(scan_load_state);
+endtask
+
+task automatic serve_scan_load(int unsigned h, int unsigned bank, logic [LBM_MAX_BITS-1:0] bits,
+                               int unsigned n, string what);
   for (int c = 0; c <= (n - 1) / 256; c++) begin
     word_t data[$];
     word_t cmd[$];
@@ -379,8 +419,30 @@ task automatic scan_load(int unsigned h, int unsigned bank, logic [LBM_MAX_BITS-
   end
 endtask
 
+bit scan_commit_req = 1'b0;
+int unsigned scan_commit_hub;
+int unsigned scan_commit_bank;
+int unsigned scan_commit_length;
+string scan_commit_what;
+bit scan_commit_capture;
+string scan_commit_state;
+
 task automatic scan_commit(int unsigned h, int unsigned bank, int unsigned n, string what,
                            bit capture = 1'b1);
+  while (scan_commit_req) @(scan_commit_req);
+  scan_commit_hub = h;
+  scan_commit_bank = bank;
+  scan_commit_length = n;
+  scan_commit_what = what;
+  scan_commit_capture = capture;
+  scan_commit_state = process::self().get_randstate();
+  scan_commit_req = 1'b1;
+  while (scan_commit_req) @(scan_commit_req);
+  process::self().set_randstate(scan_commit_state);
+endtask
+
+task automatic serve_scan_commit(int unsigned h, int unsigned bank, int unsigned n, string what,
+                                 bit capture = 1'b1);
   scan_model_busy(h);
   commit_now(h, lbist_dat_seg(h), bank, capture, n, what);
 endtask
@@ -396,8 +458,28 @@ task automatic scan_wait_record(int unsigned h, int unsigned count, string what)
 endtask
 
 // read-back against both models
+bit scan_read_back_req = 1'b0;
+int unsigned scan_read_back_hub;
+int unsigned scan_read_back_bank;
+string scan_read_back_what;
+int unsigned scan_read_back_known;
+string scan_read_back_state;
+
 task automatic scan_read_back(int unsigned h, int unsigned bank, string what,
                               output int unsigned known);
+  while (scan_read_back_req) @(scan_read_back_req);
+  scan_read_back_hub = h;
+  scan_read_back_bank = bank;
+  scan_read_back_what = what;
+  scan_read_back_state = process::self().get_randstate();
+  scan_read_back_req = 1'b1;
+  while (scan_read_back_req) @(scan_read_back_req);
+  process::self().set_randstate(scan_read_back_state);
+  known = scan_read_back_known;
+endtask
+
+task automatic serve_scan_read_back(int unsigned h, int unsigned bank, string what,
+                                    output int unsigned known);
   int unsigned n = scan_expect_length[h][bank];
   word_t expect_rsp[$][$];
   int unsigned mismatches = 0;
@@ -448,8 +530,30 @@ task automatic scan_read_back(int unsigned h, int unsigned bank, string what,
 endtask
 
 // one pattern
+bit scan_pattern_req = 1'b0;
+int unsigned scan_pattern_hub;
+int unsigned scan_pattern_bank;
+int unsigned scan_pattern_length;
+string scan_pattern_what;
+int unsigned scan_pattern_known;
+string scan_pattern_state;
+
 task automatic scan_pattern(int unsigned h, int unsigned bank, int unsigned n, string what,
                             output int unsigned known);
+  while (scan_pattern_req) @(scan_pattern_req);
+  scan_pattern_hub = h;
+  scan_pattern_bank = bank;
+  scan_pattern_length = n;
+  scan_pattern_what = what;
+  scan_pattern_state = process::self().get_randstate();
+  scan_pattern_req = 1'b1;
+  while (scan_pattern_req) @(scan_pattern_req);
+  process::self().set_randstate(scan_pattern_state);
+  known = scan_pattern_known;
+endtask
+
+task automatic serve_scan_pattern(int unsigned h, int unsigned bank, int unsigned n, string what,
+                                  output int unsigned known);
   int unsigned recorded_before = scan_recorded[h];
   scan_load(h, bank, scan_draw(n), n, what);
   scan_commit(h, bank, n, what);
@@ -460,8 +564,28 @@ task automatic scan_pattern(int unsigned h, int unsigned bank, int unsigned n, s
 endtask
 
 // patterns on several companions
+bit scan_together_req = 1'b0;
+int unsigned scan_together_hubs[$];
+int unsigned scan_together_count;
+string scan_together_what;
+int scan_together_no_capture;
+string scan_together_state;
+
 task automatic scan_patterns_together(int unsigned hubs[$], int unsigned count, string what,
                                       int no_capture = -1);
+  while (scan_together_req) @(scan_together_req);
+  scan_together_hubs = hubs;
+  scan_together_count = count;
+  scan_together_what = what;
+  scan_together_no_capture = no_capture;
+  scan_together_state = process::self().get_randstate();
+  scan_together_req = 1'b1;
+  while (scan_together_req) @(scan_together_req);
+  process::self().set_randstate(scan_together_state);
+endtask
+
+task automatic serve_scan_patterns_together(int unsigned hubs[$], int unsigned count, string what,
+                                            int no_capture = -1);
   int unsigned recorded_before[NUM_HUBS];
   int unsigned known[NUM_HUBS];
   for (int p = 0; p <= count && !failed; p++) begin
@@ -786,11 +910,29 @@ task automatic scan_check_quiet(int unsigned h, string what);
 endtask
 
 // power off with a data commit in flight
+bit scan_power_req = 1'b0;
+int unsigned scan_power_hub;
+bit scan_power_by_wake;
+bit scan_power_zero_bits;
+string scan_power_state;
+
 task automatic scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
+  while (scan_power_req) @(scan_power_req);
+  scan_power_hub = h;
+  scan_power_by_wake = by_wake;
+  scan_power_zero_bits = zero_bits;
+  scan_power_state = process::self().get_randstate();
+  scan_power_req = 1'b1;
+  while (scan_power_req) @(scan_power_req);
+  process::self().set_randstate(scan_power_state);
+endtask
+
+task automatic serve_scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
   string what = by_wake ? "wake request off" : "power good off";
   int unsigned n;
   int unsigned known;
   int unsigned hubs[$] = '{h};
+  int unsigned checked;
   logic [CTL_BITS-1:0] captured;
   scan_begin(h, 40, 70 + h);
   domain_boot(h);
@@ -799,8 +941,6 @@ task automatic scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
   n = scan_bits(h);
   scan_pattern(h, SCAN_DATA_BANK, n, {what, " pattern 0"}, known);
 
-  // The count of a stopped commit depends on when the stop reached each side, so STATUS is not
-  // read again before the next start.
   lbist_op(h, LBM_OP_NOP, LBM_FIELD_LENGTH, captured);
 
   // The commit in flight, its answer collected after the stop. With zero tester bits G stays 0
@@ -809,6 +949,7 @@ task automatic scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
   sh_drain(what);
   scan_commit(h, SCAN_DATA_BANK, n, {what, " pattern 1"});
   scan_quiet_after[h] = -1;
+  checked = aborts_checked[h];
   if (by_wake) begin
     wait_shifting(h, 300);
     if (!seg_active[h]) fail($sformatf("%s: hub %0d commit not shifting", what, h));
@@ -827,6 +968,8 @@ task automatic scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
   model_step(STEP_OFF, h);
   check_mem_errors(h);
   scan_check_quiet(h, what);
+  if (aborts_checked[h] != checked + 1)
+    fail($sformatf("%s: hub %0d no abort of test mode in cycle %0d", what, h, abort_cycle[h]));
   if (scan_updates[h] != 1) fail($sformatf("%s: hub %0d data segment updated by the aborted commit", what, h));
 
   // asleep with power good
@@ -839,6 +982,13 @@ task automatic scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
   end
   read_chunk(h, SCAN_DATA_BANK, 0, {what, " aborted bank"});
   sh_drain(what);
+
+  // the shift count of the cut commit, the shifts before the abort cycle
+  lbist_op(h, LBM_OP_NOP, LBM_FIELD_STATUS, captured);
+  lbist_op(h, LBM_OP_NOP, LBM_FIELD_STATUS, captured);
+  if (captured[28:16] !== 13'(scan_aborted_shifts[h]))
+    fail($sformatf("%s: hub %0d STATUS shift count %0d after the abort, %0d shifts came before the abort cycle",
+                   what, h, captured[28:16], scan_aborted_shifts[h]));
   lbist_op(h, LBM_OP_START_SCAN, LBM_FIELD_LENGTH, captured);
   expect_status(h, captured[CTL_BITS-1:32], LBM_STATE_ABORTED, LBM_RESULT_OK, {what, " aborted"});
   lbist_op(h, LBM_OP_NOP, LBM_FIELD_LENGTH, captured);
@@ -859,17 +1009,22 @@ task automatic scan_power_case(int unsigned h, bit by_wake, bit zero_bits);
   scan_summary(h, what);
 endtask
 
-// G after the abort, kept by START_SCAN
+// G after the abort, kept by START_SCAN: the model's G must be G after the shifts before the
+// abort cycle, and the chain inputs in SCAN show it
 task automatic scan_check_aborted_inputs(int unsigned h, string what);
   logic [63:0] width_mask = (64'(1) << lbist_chains(h)) - 1;
-  logic [63:0] si = lbist_chain_si(h) & width_mask;
+  logic [63:0] expected = lbm_phase_shift(lbist_ref[h].generator) & width_mask;
+  logic [63:0] si;
   int unsigned n = scan_aborted_shifts[h];
+  if (expected !== (scan_aborted_inputs(h, n) & width_mask))
+    fail($sformatf("%s: hub %0d the model's G after the abort differs from G after the %0d shifts before the abort cycle",
+                   what, h, n));
   hub_edge(h);
   si = lbist_chain_si(h) & width_mask;
-  if (si === (scan_aborted_inputs(h, n) & width_mask)) return;
+  if (si === expected) return;
   for (int k = 0; k <= n + 4; k++) begin
     if (si === (scan_aborted_inputs(h, k) & width_mask)) begin
-      fail($sformatf("%s: hub %0d chain inputs in SCAN show G after %0d shifts of the aborted commit; %0d shifts came with the busy pin low",
+      fail($sformatf("%s: hub %0d chain inputs in SCAN show G after %0d shifts of the aborted commit; %0d shifts came before the abort cycle",
                      what, h, k, n));
       return;
     end
@@ -1069,8 +1224,28 @@ task automatic lb3_wait_cycle(int unsigned h, longint t);
 endtask
 
 // one probe commit, released some cycles after its START symbol
+bit lb3_probe_req = 1'b0;
+int unsigned lb3_probe_hub;
+int unsigned lb3_probe_release_after;
+bit lb3_probe_accepted;
+longint lb3_probe_select_after_start;
+string lb3_probe_state;
+
 task automatic lb3_probe(int unsigned h, int unsigned release_after, output bit accepted,
                          output longint select_after_start);
+  while (lb3_probe_req) @(lb3_probe_req);
+  lb3_probe_hub = h;
+  lb3_probe_release_after = release_after;
+  lb3_probe_state = process::self().get_randstate();
+  lb3_probe_req = 1'b1;
+  while (lb3_probe_req) @(lb3_probe_req);
+  process::self().set_randstate(lb3_probe_state);
+  accepted = lb3_probe_accepted;
+  select_after_start = lb3_probe_select_after_start;
+endtask
+
+task automatic serve_lb3_probe(int unsigned h, int unsigned release_after, output bit accepted,
+                               output longint select_after_start);
   word_t cmd[$];
   int unsigned code;
   int unsigned waited = 0;
@@ -1183,7 +1358,26 @@ task automatic lb3_fields(int unsigned h, int unsigned warmup, int unsigned leng
 endtask
 
 // two commits back to back
+bit lb3_pair_req = 1'b0;
+int unsigned lb3_pair_hub;
+int unsigned lb3_pair_trial;
+int lb3_pair_offset;
+bit lb3_pair_accepted;
+string lb3_pair_state;
+
 task automatic lb3_trial(int unsigned h, int unsigned trial, output int offset, output bit accepted);
+  while (lb3_pair_req) @(lb3_pair_req);
+  lb3_pair_hub = h;
+  lb3_pair_trial = trial;
+  lb3_pair_state = process::self().get_randstate();
+  lb3_pair_req = 1'b1;
+  while (lb3_pair_req) @(lb3_pair_req);
+  process::self().set_randstate(lb3_pair_state);
+  offset = lb3_pair_offset;
+  accepted = lb3_pair_accepted;
+endtask
+
+task automatic serve_lb3_trial(int unsigned h, int unsigned trial, output int offset, output bit accepted);
   int unsigned n = scan_bits(h);
   int unsigned recorded_before = scan_recorded[h];
   int unsigned code;
