@@ -3,7 +3,6 @@
 
 import argparse
 import collections
-import concurrent.futures
 import fnmatch
 import os
 import pathlib
@@ -13,97 +12,15 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import read_known, read_list, source_size, start_environment  # noqa: E402
+import run_tests  # noqa: E402
 
 DRIVER = "dv/sim/verilator.sh"
-BUILD_OPTIONS = "--coverage-line --coverage-user"
 RTL_PATTERN = re.compile(r"^rtl/[^/]+\.sv$")
 
 COVER_PAGES = ("v_user", "v_covergroup")
 
 # points that only count executed blocks; every other comment is one arm of a decision
 BLOCK_COMMENTS = {"block"}
-
-
-def folder_name(test):
-    # one build a file list and top, since one top may be built from several lists
-    return test["top"] + "." + re.sub(r"[^A-Za-z0-9]+", "_", test["filelist"])
-
-
-def build(test, folder, extra, threads):
-    environment = dict(os.environ, JOBS=str(threads))
-    environment["VERILATOR_EXTRA"] = " ".join([BUILD_OPTIONS] + extra)
-    result = subprocess.run([DRIVER, "build", test["filelist"], test["top"], str(folder)], cwd=ROOT,
-                            env=environment, capture_output=True, text=True)
-    return result.returncode, result.stdout + result.stderr
-
-
-def run(test, folder, data, log, timeout):
-    given = [arg for arg in test["args"] if arg.startswith("+test=")]
-    label = given[0][len("+test="):] if given else test["name"]
-    command = [DRIVER, "run", test["filelist"], test["top"], str(folder), test["seed"]] \
-        + ([] if given else [f"+test={test['name']}"]) + test["args"] \
-        + [f"+verilator+coverage+file+{data}"]
-    if data.exists():
-        data.unlink()
-    try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout,
-                                env=dict(os.environ, **start_environment(test, "sbr_top")))
-        output, code = result.stdout + result.stderr, result.returncode
-    except subprocess.TimeoutExpired:
-        output, code = f"wall-clock time-out after {timeout} s\n", -1
-    log.write_text(output)
-    passed = code == 0 and re.search(rf"^PASS {re.escape(label)}\b", output, re.M) \
-        and not re.search(r"^FAIL\b", output, re.M)
-    return bool(passed), data.exists()
-
-
-def run_all(options, tests, out):
-    objects = out / "obj"
-    datas = out / "dat"
-    logs = out / "logs"
-    for folder in (objects, datas, logs):
-        folder.mkdir(parents=True, exist_ok=True)
-    for stale in datas.glob("*.dat"):
-        stale.unlink()
-    extra = collections.defaultdict(list)
-    for entry in options.extra:
-        top, _, path = entry.partition("=")
-        extra[top].append(path)
-    extra_all = extra.pop("*", [])
-
-    status = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        builds = {}
-        for test in sorted(tests, key=lambda test: -source_size(test["filelist"])):
-            key = (test["filelist"], test["top"])
-            if key not in builds:
-                builds[key] = pool.submit(build, test, objects / folder_name(test), extra_all + extra[test["top"]],
-                                          options.jobs)
-        # a testbench's tests start as soon as its own build is done
-        runs = {}
-        for future in concurrent.futures.as_completed(builds.values()):
-            key = next(key for key, value in builds.items() if value is future)
-            code, output = future.result()
-            print(f"build {key[1]}: {'ok' if code == 0 else 'FAILED'}", flush=True)
-            if code != 0:
-                print(output[-3000:])
-            for test in tests:
-                if (test["filelist"], test["top"]) != key:
-                    continue
-                if code != 0:
-                    status[test["name"]] = (False, False)
-                    continue
-                data = datas / f"{test['name']}.dat"
-                log = logs / f"{test['name']}.log"
-                runs[pool.submit(run, test, objects / folder_name(test), data, log, options.timeout)] = test["name"]
-        for future in concurrent.futures.as_completed(runs):
-            name = runs[future]
-            status[name] = future.result()
-            passed, produced = status[name]
-            note = "" if produced else ", no coverage data"
-            print(f"{'PASS' if passed else 'FAIL'} {name}{note}", flush=True)
-    return status
 
 
 def parse_key(key):
@@ -270,29 +187,15 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     failed = []
     if not options.report_only:
-        tests = []
-        for path in options.list or ["dv/tests/cases/regression.list"]:
-            tests += read_list(ROOT / path)
-        unknown = sorted(set(options.skip) - {test["name"] for test in tests})
-        if unknown:
-            sys.exit(f"coverage: skipped tests not in the list: {', '.join(unknown)}")
-        tests = [test for test in tests if test["name"] not in options.skip]
-        marked = [test["name"] for test in tests if "coverage" in test["except"]]
-        tests = [test for test in tests if "coverage" not in test["except"]]
-        print(f"left out by except=coverage: {len(marked)} tests")
-        for name in options.skip:
-            print(f"skipped: {name}")
-        if not tests:
-            sys.exit("coverage: no test listed")
-        known = read_known(ROOT / options.known)
-        status = run_all(options, tests, out)
-        for name, (passed, produced) in sorted(status.items()):
-            if name in known or f"verilator:{name}" in known:
-                print(f"known failure: {name}{'' if produced else ', no coverage data'}")
-            elif not produced:
-                failed.append(f"{name} produced no coverage data")
-            elif not passed:
-                failed.append(f"{name} failed")
+        # the runner builds and runs the open simulator's coverage pass; its data goes to dat/
+        argv = ["--sim", f"verilator:{DRIVER}", "--build", options.build, "--coverage", options.build,
+                "--coverage-only", "--jobs", str(options.jobs), "--coverage-timeout", str(options.timeout),
+                "--known", options.known]
+        for flag, values in (("--list", options.list), ("--extra", options.extra), ("--skip", options.skip)):
+            for value in values:
+                argv += [flag, value]
+        if run_tests.main(argv) != 0:
+            failed.append("a test failed or produced no coverage data")
 
     datas = sorted((out / "dat").glob("*.dat"))
     if not datas:
