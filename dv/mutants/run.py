@@ -2,15 +2,18 @@
 """Applies each mutant of the table to a copy of rtl/ and runs its test there; a mutant must fail it or be proved equivalent."""
 
 import argparse
-import concurrent.futures
+import functools
 import os
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
 
 
 def table_rows(path):
@@ -80,6 +83,11 @@ def run_one(row, driver, build_root, timeout):
     return row["id"], "survived", ""
 
 
+def timed(action, *args):
+    start = time.time()
+    return action(*args), time.time() - start
+
+
 # a survivor with a proof file is checked for equivalence with the design, which gold/ links to
 def prove(proof, work, timeout):
     (work / "gold").symlink_to(ROOT / "rtl")
@@ -139,13 +147,28 @@ def main():
     if not rows:
         print("no mutant enabled")
         return 1
+    # the longest first, from the test's time in the second simulator until a run of its own was timed
+    times = run_tests.cost_table(ROOT / options.build / "times.tsv")
+    measured = {}
+    tasks = []
+    for row in rows:
+        cost = times.get(("mutant", row["id"]), run_tests.estimate(times, "event", row["test"], 0.0))
+        tasks.append({"key": row["id"], "cost": cost,
+                      "action": functools.partial(timed, run_one, row, options.driver, ROOT / options.build,
+                                                  options.timeout)})
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_one, row, options.driver, ROOT / options.build, options.timeout) for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            ident, outcome, note = future.result()
-            results[ident] = (outcome, note)
-            print(f"{ident} {outcome} {note}".rstrip(), flush=True)
+
+    def finished(task, result):
+        (ident, outcome, note), seconds = result
+        results[ident] = (outcome, note)
+        measured[("mutant", ident)] = seconds
+        print(f"{ident} {outcome} {note}".rstrip(), flush=True)
+        return True
+
+    run_tests.run_tasks(tasks, run_tests.JobSlots(options.jobs), options.jobs, finished)
+    own = run_tests.read_times(ROOT / options.build / "times.tsv")
+    own.update(measured)
+    run_tests.write_times(ROOT / options.build / "times.tsv", own)
     bad = 0
     for row in rows:
         outcome, note = results[row["id"]]
