@@ -27,7 +27,7 @@ include tools/tools.mk
 -include dv/coverage.mk
 -include dv/formal/formal.mk
 
-.PHONY: all ci lint test elab model mutants tool-check clean
+.PHONY: all ci lint test test-coverage run-times elab model mutants tool-check clean
 
 all: lint test elab
 
@@ -43,6 +43,24 @@ lint-%:
 test: tool-check
 	python3 dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test \
 	  --sim verilator:dv/sim/verilator.sh $(addprefix --sim ,$(TOOL_SIMS))
+
+# make test and make coverage in one pass: the open simulator runs the entries of both in its coverage
+# build, so no testbench is built or run twice there
+test-coverage: tool-check
+	python3 dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/test --coverage $(BUILD)/coverage \
+	  $(addprefix --list ,$(COVERAGE_LISTS)) $(addprefix --skip ,$(COVERAGE_SKIP)) $(COVERAGE_EXTRA) \
+	  --sim verilator:dv/sim/verilator.sh $(addprefix --sim ,$(TOOL_SIMS)); \
+	  status=$$?; python3 dv/coverage_report.py --report-only --build $(BUILD)/coverage || status=1; exit $$status
+
+# the table that orders the work of a clean tree, from the times that the last runs recorded
+RUN_TIMES_FROM = $(wildcard $(BUILD)/test/times.tsv $(BUILD)/coverage/times.tsv $(BUILD)/mutants/times.tsv)
+
+run-times:
+	@test -n "$(RUN_TIMES_FROM)" || { echo "run-times: no times under $(BUILD)"; exit 1; }
+	{ echo "# seconds of each build and run, written by make run-times from the runners' own times"; \
+	  cat $(RUN_TIMES_FROM) \
+	  | awk -F'\t' 'NF == 3 { seconds[$$1 FS $$2] = $$3 } END { for (key in seconds) print key FS seconds[key] }' \
+	  | LC_ALL=C sort; } > dv/tests/run_times.tsv
 
 elab: $(foreach b,default $(LBIST_BUILDS),elab-$(b))
 
