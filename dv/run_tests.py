@@ -93,12 +93,12 @@ def cost_table(own):
     return times
 
 
-def estimate(times, sim, name, fallback):
+def estimate(times, sim, name, fallback, others=True):
     # an entry's own time, else its time under another simulator, else the fallback
     if (sim, name) in times:
         return times[(sim, name)]
-    others = [seconds for (_, known), seconds in times.items() if known == name]
-    return max(others) if others else fallback
+    known = [seconds for (_, entry), seconds in times.items() if entry == name] if others else []
+    return max(known) if known else fallback
 
 
 def testbench_cost(times, sims, tests):
@@ -354,7 +354,10 @@ def main(argv=None):
         else:
             folder = build_folder(build_root, sim, filelist, top)
             flags = ""
-        tasks.append({"key": key, "kind": "build", "cost": estimate(times, label, name, source_size(filelist) / 500),
+        # a build's time is the same simulator's, with or without coverage, since another one builds differently
+        cost = estimate(times, "verilator", name, source_size(filelist) / 500, False) if covered(sim) \
+            else source_size(filelist) / 500
+        tasks.append({"key": key, "kind": "build", "cost": estimate(times, label, name, cost, False),
                       "action": functools.partial(build, entry["driver"], filelist, top, folder, options.jobs, flags,
                                                   bool({top, filelist} & set(options.optimize.split())))})
         for test in entry["tests"]:
