@@ -1347,3 +1347,89 @@ after one reset cycle, which a short simulation writes back as initial
 values. ``fetched_r`` and ``count_r`` are left unmatched, so they fall in
 one partition, which needs a sequential proof and gets it from PDR. The same
 proof fails on M55, which changes the read request itself.
+
+CI run
+------
+
+``.ci/run`` runs ``make lint``, ``make elab``, ``make test-coverage``,
+``make mutants`` and ``make formal`` side by side on a clean checkout. It
+fails when any of them fails, shows each log as its step ends, and prints the
+summary line of the regression (``test: N passed, N failed``).
+
+``make test-coverage`` is ``make test`` and ``make coverage`` in one pass.
+The open simulator builds each testbench once, with the coverage options and
+the cover points of the test plan, and runs in that build every entry that
+either target runs there, so the chain tests of ``make coverage`` as well.
+The second simulator runs the entries of ``make test``. A run of the open
+simulator that writes no coverage data fails, and the coverage report is
+made from the data when every run is done. The summary line counts the runs
+of both simulators. ``make test`` and ``make coverage`` alone run as before.
+
+All steps take their jobs from one make jobserver with one slot per core
+(``CI_JOBS`` sets another count). A step holds one slot of its own and takes
+a token from the jobserver for every further job, and gives it back when the
+job ends. The compiler runs of the open simulator's builds, the proof jobs of
+``make formal`` and the solvers of SymbiYosys read the jobserver from
+``MAKEFLAGS`` and take their tokens from it too, so the machine runs as many
+jobs as it has cores. Run alone, the runner sets up a jobserver of its own
+with ``JOBS`` slots.
+
+The runner starts the longest path to the end first. A build counts its own
+time and that of the longest run that waits for it, and a run its own time.
+The chain testbench's build in the open simulator therefore starts first, and
+its runs start as soon as it is done, the longest first. Mutants start
+longest first by their own time or by their test's time in the second
+simulator. The times are those that the last run recorded in
+``build/test/times.tsv``, ``build/coverage/times.tsv`` and
+``build/mutants/times.tsv``. On a clean checkout they are those of
+``dv/tests/run_times.tsv``, which ``make run-times`` writes from these files
+after a full run. A run missing there takes its time under the other
+simulator, or else that of the longest known run of its testbench. A build
+missing there takes a time from the size of its sources.
+
+The open simulator compiles a testbench's model without optimization unless
+the runner's ``--optimize`` names its top or file list (``tb_chain`` and
+``dv/unit/link_port/files.f``). A unit testbench builds two to three times
+faster that way, and its runs, which take seconds, take two to four times as
+long. The chain and link port testbenches keep the optimized model, because
+their runs would lose more than the build gains. The figures below are CPU
+times of single builds and runs with ``JOBS=2`` on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 30
+
+   * - build or run
+     - optimized
+     - unoptimized
+     - measured with
+   * - build of ``tb_engine`` (``dv/unit/engine/engine.f``)
+     - 299 s
+     - 97 s
+     - ``dv/sim/verilator.sh build``
+   * - build of ``tb_lbist_32``
+     - 166 s
+     - 89 s
+     - ``dv/sim/verilator.sh build``
+   * - build of ``tb_sbr_link_port`` (``dv/unit/link_port/files.f``)
+     - 248 s
+     - 79 s
+     - ``dv/sim/verilator.sh build``
+   * - run of ``+test=tb_engine``, seed 21
+     - 0.8 s
+     - 1.6 s
+     - ``dv/sim/verilator.sh run``
+   * - ``unit_lbist_random_1``
+     - 1.0 s
+     - 3.7 s
+     - ``dv/sim/verilator.sh run``
+   * - ``link_random_same``, ``link_noise_1``, ``link_perf_fast``
+     - 8.3 s, 8.0 s, 4.3 s
+     - 20.6 s, 22.5 s, 11.0 s
+     - ``dv/sim/verilator.sh run``
+
+The proofs no longer wait for the simulations. They were held back while
+each step started one job per core, to keep the simulations clear of their
+wall-clock limits. The limits and the testbenches' cycle watchdogs are
+unchanged: 600 s for a run of ``make test`` or a mutant, and 900 s for a
+run of ``make coverage`` that ``make test`` does not make.
