@@ -9,12 +9,12 @@ shift 4
 case "$mode" in
   build)
     mkdir -p "$dir"
-    # SIM_OPTIMIZE=0 compiles the model without optimization, three times faster for a testbench whose
-    # runs are short; the runtime library keeps its own level
-    quick=()
-    [ "${SIM_OPTIMIZE:-1}" != 0 ] || quick=(-MAKEFLAGS "OPT_FAST=-O0")
+    # the model at -O1 builds in half the time of the default -Os and runs as fast; SIM_OPTIMIZE=0 leaves
+    # optimization out for a testbench whose runs are short, and the runtime library keeps its own level
+    level=-O1
+    [ "${SIM_OPTIMIZE:-1}" != 0 ] || level=-O0
     verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique \
-      -j "${JOBS:-2}" -f "$filelist" --top-module "$top" -Mdir "$dir" -o "V$top" "${quick[@]}" \
+      -j "${JOBS:-2}" -f "$filelist" --top-module "$top" -Mdir "$dir" -o "V$top" -MAKEFLAGS "OPT_FAST=$level" \
       ${VERILATOR_EXTRA:-} > "$dir/build.log" 2>&1 || { tail -50 "$dir/build.log"; exit 1; }
     ;;
   run)
