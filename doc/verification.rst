@@ -1387,46 +1387,61 @@ after a full run. A run missing there takes its time under the other
 simulator, or else that of the longest known run of its testbench. A build
 missing there takes a time from the size of its sources.
 
-The open simulator compiles a testbench's model without optimization unless
-the runner's ``--optimize`` names its top or file list (``tb_chain`` and
-``dv/unit/link_port/files.f``). A unit testbench builds two to three times
-faster that way, and its runs, which take seconds, take two to four times as
-long. The chain and link port testbenches keep the optimized model, because
+The open simulator compiles the model of a testbench at ``-O1`` where the
+runner's ``--optimize`` names its top or file list (``tb_chain`` and
+``dv/unit/link_port/files.f``), and without optimization otherwise. At
+``-O1`` the chain testbench builds in half the CPU time of the compiler
+level that the open simulator takes by default (``-Os``), and its runs take
+the same time. A unit testbench builds two to three times faster without
+optimization, and its runs, which take seconds, take two to four times as
+long. The chain and link port testbenches keep an optimized model, because
 their runs would lose more than the build gains. The figures below are CPU
-times of single builds and runs with ``JOBS=2`` on a shared machine.
+times of single builds and runs with ``JOBS=2`` on a shared machine, taken
+with ``/usr/bin/time`` around ``dv/sim/verilator.sh build`` and ``run``. The
+``-Os`` runs of the chain tests ran two at a time under a heavier load than
+the ``-O1`` runs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 15 15 30
+   :widths: 46 18 18 18
 
    * - build or run
-     - optimized
-     - unoptimized
-     - measured with
+     - ``-Os``
+     - ``-O1``
+     - no optimization
+   * - build of ``tb_chain`` with coverage
+     - 2,517 s
+     - 1,300 s
+     - not measured
+   * - ``chain_reg_read``, ``chain_mem_boot_three``,
+       ``chain_lbist_signature``, ``chain_ping`` in that build
+     - 66.6 s, 29.8 s, 79.0 s, 10.3 s
+     - 66.1 s, 27.6 s, 77.4 s, 12.4 s
+     - not measured
    * - build of ``tb_engine`` (``dv/unit/engine/engine.f``)
      - 299 s
+     - 209 s
      - 97 s
-     - ``dv/sim/verilator.sh build``
-   * - build of ``tb_lbist_32``
-     - 166 s
-     - 89 s
-     - ``dv/sim/verilator.sh build``
-   * - build of ``tb_sbr_link_port`` (``dv/unit/link_port/files.f``)
-     - 248 s
-     - 79 s
-     - ``dv/sim/verilator.sh build``
    * - run of ``+test=tb_engine``, seed 21
      - 0.8 s
+     - 0.7 s
      - 1.6 s
-     - ``dv/sim/verilator.sh run``
+   * - build of ``tb_lbist_32``
+     - 166 s
+     - 183 s
+     - 89 s
    * - ``unit_lbist_random_1``
      - 1.0 s
+     - 1.0 s
      - 3.7 s
-     - ``dv/sim/verilator.sh run``
+   * - build of ``tb_sbr_link_port`` (``dv/unit/link_port/files.f``)
+     - 248 s
+     - not measured
+     - 79 s
    * - ``link_random_same``, ``link_noise_1``, ``link_perf_fast``
      - 8.3 s, 8.0 s, 4.3 s
+     - not measured
      - 20.6 s, 22.5 s, 11.0 s
-     - ``dv/sim/verilator.sh run``
 
 The proofs no longer wait for the simulations. They were held back while
 each step started one job per core, to keep the simulations clear of their
