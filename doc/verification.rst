@@ -1370,9 +1370,10 @@ All steps take their jobs from one make jobserver with one slot per core
 a token from the jobserver for every further job, and gives it back when the
 job ends. The compiler runs of the open simulator's builds, the proof jobs of
 ``make formal`` and the solvers of SymbiYosys read the jobserver from
-``MAKEFLAGS`` and take their tokens from it too, so the machine runs as many
-jobs as it has cores. Run alone, the runner sets up a jobserver of its own
-with ``JOBS`` slots.
+``MAKEFLAGS`` and take their tokens from it too, and the second simulator's
+driver runs each test on one thread, so the machine runs as many jobs as it
+has cores. Run alone, the runner sets up a jobserver of its own with ``JOBS``
+slots.
 
 The runner starts the longest path to the end first. A build counts its own
 time and that of the longest run that waits for it, and a run its own time.
