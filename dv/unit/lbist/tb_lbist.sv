@@ -687,13 +687,17 @@ module tb_lbist
     steady = held_cycle(LBM_STATE_ABORTED);
   endfunction
 
+  // a test may place one update near a change of the power inputs, in a cycle whose
+  // synchronized value it knows, such as cycle a of an abort
+  longint update_near_power = -1;
+
   function automatic void ctl_update_taken(logic [CTL_BITS-1:0] word);
     int unsigned op = word[38:36];
     int unsigned field = word[35:32];
     int unsigned state = expect_at(update_cycle).state;
     bit running;
     if (op inside {LBM_OP_WRITE, LBM_OP_START_BIST, LBM_OP_START_SCAN} &&
-        update_cycle - awake_changed < SYNC_MARGIN)
+        update_cycle - awake_changed < SYNC_MARGIN && update_cycle != update_near_power)
       error("test: update too close to a change of the power inputs");
     running = state inside {LBM_STATE_BIST, LBM_STATE_WINDOW, LBM_STATE_SCAN};
     plan[update_cycle] = expect_at(update_cycle);
@@ -844,11 +848,10 @@ module tb_lbist
 
   function automatic void data_update_taken(int unsigned length, bit capture, bank_t bits);
     cycle_t e;
-    if (!rst_n || expect_at(update_cycle).busy) return;
+    if (!rst_n || expect_at(update_cycle).busy || update_cycle == halt_cycle) return;
     ctl.shift_count = 13'(scan_count);
     commit_counting = 1'b0;
     if (scan_count != ctl.warmup() + ctl.length() + DEPTH) ctl.length_error = 1'b1;
-    if (update_cycle == halt_cycle) return;
     e = expect_at(update_cycle + 1);
     e.busy = 1'b1;
     plan[update_cycle+1] = e;
