@@ -31,12 +31,7 @@ endfunction
 task automatic power_fall_at(longint a, bit wake_input);
   cycle_t planned;
   if (cycle > a - 2) error("test: abort cycle already past");
-  wait_until(a - 2);
-  #2;
-  if (wake_input) wake_req = 1'b0;
-  else pwr_good = 1'b0;
-  power_fell = cycle;
-  awake_changed = cycle;
+  set_power(wake_input, !wake_input, 1'b0, a - 2);
 
   // a data shift in cycle a - 2 plans its chain shift for cycle a only then
   wait_until(a);
@@ -91,8 +86,10 @@ task automatic test_cover_stop();
   end
 endtask
 
-// a power abort at each offset from the update of a data commit
-task automatic scan_abort(int unsigned bits, longint offsets[$]);
+// a power abort at each offset from the update of a data commit of `bits` + `extra` shifts;
+// the model hears of the fall before the commit is planned, because planning runs it to the
+// end of the commit's window
+task automatic scan_abort(int unsigned bits, longint offsets[$], int unsigned extra = 0);
   int unsigned ticket;
   longint select;
   longint update;
@@ -100,11 +97,21 @@ task automatic scan_abort(int unsigned bits, longint offsets[$]);
     ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
     scan_pattern(bits);
     select = cycle + 30;
-    update = select + 1 + bits + 1;
-    ticket = commit_push(1'b1, 1'b1, bits, '0, select);
+    update = select + 1 + bits + extra + 1;
+    power_tell(1'b0, update + offsets[i] - 2);
+    ticket = commit_push(1'b1, 1'b1, bits + extra, '0, select);
     note($sformatf("abort %0d cycles from a data commit's update", offsets[i]));
     power_fall_at(update + offsets[i], i % 2 == 0);
     commit_wait(ticket);
+
+    // the count keeps the shifts before cycle a, and an update in cycle a checks nothing
+    if (offsets[i] <= 0 && (ctl.shift_count != bits + extra + offsets[i] || ctl.length_error))
+      error($sformatf(
+            "test: shift count %0d and length error %b predicted, expected %0d and 0",
+            ctl.shift_count,
+            ctl.length_error,
+            bits + extra + offsets[i]
+            ));
     read_results();
     exit_and_wake();
   end
@@ -146,11 +153,13 @@ task automatic test_cover_power();
   exit_and_wake();
 endtask
 
-// a power abort during a data commit's shifts, in its first shift, in the middle and in the last
+// a power abort during a data commit's shifts, in its first shift, in the middle and in the
+// last, then in the update of a commit one shift too long
 task automatic test_cover_scan_abort();
   start_up(8, 37);
   phase_config();
   scan_abort(ctl.warmup() + ctl.length() + DEPTH, '{-1, -6, -18});
+  scan_abort(ctl.warmup() + ctl.length() + DEPTH, '{0}, 1);
 endtask
 
 // an op whose update falls in cycle a of a power abort meets a running state and a domain that
@@ -159,14 +168,10 @@ task automatic order_at_abort(int unsigned op, int unsigned field, logic [31:0] 
                               bit wake_input);
   int unsigned ticket;
   ticket = ctl_push(op, field, value, 1'b1, a - CTL_BITS - 2, LBM_RESULT_BUSY);
-
-  // not through set_power, which keeps ops away from a change of the power inputs
-  wait_until(a - 2);
-  #2;
-  if (wake_input) wake_req = 1'b0;
-  else pwr_good = 1'b0;
-  power_fell = cycle;
+  update_near_power = a;
+  set_power(wake_input, !wake_input, 1'b0, a - 2);
   commit_wait(ticket);
+  update_near_power = -1;
   if (update_cycle != a) error("test: op missed the abort cycle");
   set_power(1'b1, 1'b1);
   status();
