@@ -432,7 +432,11 @@ STOP, EXIT and a power abort are predicted at their exact cycle. A power
 input is driven low 3 ns after a rising edge, in cycle f, so the abort acts
 in cycle a = f + 2 and the outputs toward the domain are low from a + 1. In
 cycle a itself the pins keep the prediction of the run, and no generator step
-requested in a and no data shift in a is taken. The generator, the
+requested in a and no data shift in a is taken. An update of the data
+segment in cycle a sets no length error and starts no window. A WRITE or a
+start is kept four cycles away from a change of the power inputs, because the
+testbench does not place an op inside that margin, except where a test puts
+its update in cycle a on purpose and expects BUSY. The generator, the
 signature, PATTERN_COUNT, the shift count and every control capture stay
 checked after a halt. The generator shows on ``o_chain_si`` in STOPPED, and
 after an EXIT or an abort the tests enter compressed mode, which keeps G, to
@@ -531,20 +535,21 @@ show it.
    * - ``unit_lbist_cover_power``
      - a fall of one power input placed so that the abort acts in each of
        those phases, and in compressed mode between commits, in the cycle
-       after a data commit's update and in its window. The
-       test checks the pins toward the domain in cycle a against the
-       prediction and low from cycle a + 1 to a + 4
+       after a data commit's update and in its window. The fall is driven in
+       cycle a - 2 and the model is told of it before any data commit is
+       planned across it. The test checks the pins toward the domain in cycle
+       a against the prediction and low from cycle a + 1 to a + 4
    * - ``unit_lbist_cover_scan_abort``
      - a power abort in the first, a middle and the last shift of a data
-       commit. It fails (``dv/tests/known_failures.list``), because the
-       testbench predicts the STATUS shift count from the commit before and
-       the model takes the shifts of the cut commit
+       commit, and in the update of a commit one shift too long. STATUS must
+       count the shifts taken before cycle a, and the update in cycle a sets
+       no length error and starts no window
    * - ``unit_lbist_cover_order``
      - a WRITE, a START_BIST and a START_SCAN with their update in cycle a of
-       a power abort, in BIST, WINDOW and SCAN, each expected BUSY. It fails
-       (``dv/tests/known_failures.list``). The companion answers BUSY, the
-       model NO_POWER, and the testbench flags every control update within
-       64 cycles of a power fall
+       a power abort, in BIST, WINDOW and SCAN, each expected BUSY. These
+       three updates are exempt from the testbench's check that keeps
+       control updates away from a change of the power inputs, and the model
+       predicts them
 
 In the data segment tests the testbench drives commits that the hub would
 refuse, against a high busy bit, to show that the companion ignores them.
@@ -1217,11 +1222,10 @@ token sum in ``sbr_credit.sv`` and the ``else`` arm after
      - 728 of 730 (99.7%)
 
 The companion's figures below are from one run of the companion's command
-above, with the 39 entries of ``tb_lbist`` in the list. 37 passed, and
-``unit_lbist_cover_scan_abort`` and ``unit_lbist_cover_order`` failed as
-listed in ``dv/tests/known_failures.list``, so they gave no coverage data.
-No exclusion applies to the companion's files. The chain testbench was not
-part of this run.
+above (with ``JOBS=3``), with the 41 entries of ``tb_lbist`` in the list.
+All 41 passed and every cover point of the companion was reached. No
+exclusion applies to the companion's files. The chain testbench was not part
+of this run.
 
 .. list-table::
    :header-rows: 1
@@ -1470,8 +1474,7 @@ run of the previous section.
      - ``unit_lbist_ops``
    * - BUSY ahead of NO_POWER, an op in cycle a of a power abort
      - ``c_busy_over_no_power``
-     - not reached. ``unit_lbist_cover_order`` aims at it and is a known
-       failure, so ``make coverage`` fails on this point
+     - ``unit_lbist_cover_order``
    * - both modes: a run to DONE, a window in each mode, a data shift in SCAN
      - ``c_mode_bist_done``, ``c_mode_bist_window``,
        ``c_mode_scan_window``, ``c_mode_scan_shift``
