@@ -206,7 +206,6 @@ Flip-flops by unit in the default build (`make synth`):
 | gate-level runs use no delays: the kit's cell models run with their specify blocks off, and the netlist's outputs reach the testbench 50 ps after the clock | they check function and reset behaviour, not timing, which `make pnr` checks by static analysis |
 | hub 0 boots in 10,330 cycles in `chain_mem_boot_three`, above the 10,064 that the hub 1 bound would give when scaled to its two small instances | the specification sets a bound for hub 1 only, so the figure is printed and not checked |
 | the logic BIST companion has no formal proofs, layout, routed-netlist equivalence or gate-level run yet | they are the next step of the companion's closure; `make coverage` counts its lines and branches with the rest of `rtl/` |
-| `make coverage` fails on the companion's cover point `c_busy_over_no_power` (an op in the cycle in which a power abort acts), and `unit_lbist_cover_order` and `unit_lbist_cover_scan_abort` are known failures | the companion answers as the specification says; the model and the testbench's prediction do not yet place a power abort in its exact cycle (see `doc/verification.rst`) |
 | the hub's layout figures above are those of release 1.0, before the segment busy input; `make pnr` was not run on the changed RTL | the synthesis slack fell from +258.8 ps to +68.7 ps (+11.1 ps with the layout estimate) on a path that does not pass the new logic (`make synth`) |
 | the companion testbench's own prediction allows a generator step in the cycle of a STOP or EXIT, and the model's data checks pause after a STOP, EXIT or power abort until the next start | the specification now forbids the step and the model follows it, but the testbench's tolerance was kept; the model drops test mode when it is told of a power fall, while the companion may take up to 64 cycles |
 | a control-segment update in the first cycle after reset is not tested | the contents of the control shift register after reset are not specified; a capture and a first shift in that cycle are tested |
