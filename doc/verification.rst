@@ -793,8 +793,9 @@ Chain tests
        changes nothing, and one in DONE aborts.
    * - ``lbist_reset``
      - LB2: hub 2 reset with its companion in mid-run, every companion output
-       low from the second reset cycle, the domain held in reset with its
-       cells cleared until its next wake, and a run from the start passing
+       low from the second reset cycle except ``o_dat_busy``, which is high,
+       the domain held in reset with its cells cleared until its next wake,
+       and a run from the start passing
    * - ``lbist_limits``
      - runs of one shift per group, of one pulse without settle cycles, of the
        longest window at rate 8, with a chain length above every chain and
