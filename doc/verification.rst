@@ -16,17 +16,11 @@ branch coverage and the cover points of this plan.
 Every chain test (``chain_*``) is marked ``except=verilator`` in the list,
 so ``make test`` runs the chain tests in the second simulator only and the
 unit and link port tests in both. The reason is the time of the CI run. The
-chain set takes about 1,700 s in the second simulator and 1,654 s in the
-coverage build of the open one, and ``make coverage`` already runs all 79
-chain tests in the open simulator, from a random initial state, with
+chain set takes about 1,700 s in the second simulator and took 1,654 s in the
+coverage build of the open one when it held 79 tests, and ``make coverage``
+already runs every chain test in the open simulator, the compressed scan
+tests (``chain_scan_*``) among them, from a random initial state, with
 assertions on, and fails on a failed test.
-
-The compressed scan chain tests (``chain_scan_*``) are the exception. With
-``dv/tb/tests_lbist_scan.svh`` in it, the open simulator's build of the chain
-testbench had not finished after an hour, so that file is left out of the
-open simulator's build and its tests are also marked ``except=coverage``.
-They run in the second simulator only. The companion's own testbench covers
-the same features in both simulators and in ``make coverage``.
 
 In the second simulator every chain test starts its three hubs from random
 two-state values (``start=random`` in the list), while the testbench around
@@ -155,6 +149,64 @@ instructions go to the hubs, to the assertion controls that the open
 simulator checks at every assertion, and to the local queues of the SRAM
 models' clocked block (about 11%), which it builds and frees at every edge of
 every instance.
+
+The compressed scan tests (``dv/tb/tests_lbist_scan.svh``) were first left
+out of the open simulator's build, because it had not finished after an hour
+with them in it. The open simulator inlines every task into each of its
+callers, and the scan steps call one another several levels deep, so each
+scan test became one C++ coroutine of 1.3 to 3.7 MB and the file added 27 MB
+to the generated C++. The steps that many tests call (field configuration,
+bank load, data commit, read-back, one pattern, patterns on several
+companions, the power cases, and the probes and trials of ``scan_lb3``) and
+the logic BIST wrap-up now run in serving processes of their own
+(``dv/tb/tests_lbist_serve.svh``). These are declared after every test
+process, so that the test processes keep their seeds, and each step takes
+over its caller's random state. The second simulator gave the same output
+and end time before and after the change for ``chain_scan_random``,
+``chain_scan_short_commit``, ``chain_lbist_fields``, ``chain_lbist_stop``,
+``chain_lbist_power_off``, ``chain_reg_read`` and ``chain_noise_1``. In
+``chain_scan_lb3`` and ``chain_scan_power_off`` a few notes print a tester
+cycle count one higher, because the step ends in the time step of a tester
+clock edge and the handshake moves the note past the count's update. Their
+counts and end times are the same.
+
+The builds below used the coverage build's options
+(``VERILATOR_EXTRA="--coverage-line --coverage-user dv/cover/sbr_cover.sv"``)
+and ran one after the other on the shared machine under a load average of 20
+to 35 on eight cores. The build with the original scan file was stopped
+after 7 min, once its C++ was generated, to free the machine for the build
+after the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 19 19 19 19
+
+   * - figure
+     - without the scan tests
+     - with the original scan file
+     - with the serving processes
+     - measured with
+   * - build of ``tb_chain``, wall (CPU)
+     - 44 min 51 s (41 min 12 s)
+     - stopped after 7 min
+     - 43 min 34 s (40 min 59 s)
+     - ``JOBS=3 dv/sim/verilator.sh build dv/tb/tb_chain.f tb_chain DIR``
+   * - generated C++, largest scan test
+     - 89.4 MB, none
+     - 116.4 MB, 3.7 MB (``scan_lb3``)
+     - 84.0 MB, 0.45 MB
+     - the same build
+   * - peak memory
+     - 1.64 GB
+     - not measured
+     - 1.62 GB
+     - the same build
+
+On that build, under the same load and with two jobs, the eleven compressed
+scan tests took 3,063 s of summed test time, from 42 s (``chain_scan_boot``)
+to 738 s (``chain_scan_lb3_hub2``), each run as ``dv/coverage_report.py``
+runs it, and every one passed. In the second simulator they took 1,461 s
+(``python3 dv/run_tests.py --jobs 2`` with the eleven entries).
 
 Testbenches
 -----------
