@@ -1098,13 +1098,12 @@ the companion stays in IDLE.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below are from one run of ``make pnr`` on the release RTL, in
-which the layout, the equivalence check and the gate-level list ran in turn,
-and one run of ``make synth-eq`` with two jobs. The synthesized netlist of the
-layout run is the same file as that of ``make synth`` (8,905 cells, 1,462
-flip-flops), and the routed netlist (13,084 cells without fill) came from it.
-An earlier run of the gate-level list on a routed netlist, for information
-only, also passed.
+The figures below are from one run of ``make pnr`` on the RTL of release 1.1,
+in which both layouts and the equivalence checks ran in turn, and one run of
+``make synth-eq`` with two jobs. The synthesized netlists of the layout run
+are the same files as those of ``make synth`` (hub 8,768 cells and 1,462
+flip-flops, companion 1,651 cells and 350 flip-flops), and the routed
+netlists (13,191 and 2,456 cells without fill) came from them.
 
 .. list-table::
    :header-rows: 1
@@ -1113,32 +1112,27 @@ only, also passed.
    * - check
      - netlist
      - result
-   * - ``make synth-eq``
+   * - ``make synth-eq``, hub
      - synthesized
-     - equivalent, 130 output bits and 86 macro input pins compared, 15 s
-   * - ``make pnr-eq``
+     - equivalent, 130 output bits and 86 macro input pins compared, 29 s
+   * - ``make synth-eq``, companion
+     - synthesized
+     - equivalent, 38 output bits compared, 9 s
+   * - ``make pnr-eq``, hub
      - routed
-     - equivalent, 130 output bits and 86 macro input pins compared, 9 s
-   * - ``gate_chain_mem_boot_shift``
-     - synthesized
-     - pass, 15 s
-   * - ``gate_reset_x_1``, ``gate_reset_x_16``
-     - synthesized
-     - pass, 1 s each
+     - equivalent, 130 output bits and 86 macro input pins compared, 16 s
+   * - ``make pnr-eq``, companion
+     - routed
+     - equivalent, 38 output bits compared, 5 s
 
-The companion's gate-level tests were run with ``make pnr-gl JOBS=2`` on
-the netlists of ``make synth`` and ``make synth-lbist`` of this RTL (the
-companion at 32 chains has 1,658 cells and 350 flip-flops), with
-``GL_NETLIST`` and ``GL_LBIST_NETLIST`` naming them. The chain testbench of
-this release still checks ``o_dat_busy`` low in reset, where the interface
-specification has it high, so in that run every chain test stopped at cycle 2
-on that check, the hub's ``gate_chain_mem_boot_shift`` included, and the
-companion's three chain tests are listed in
-``dv/tests/known_failures.list``. The chain tests below were therefore run
-once more, one at a time, with that check alone changed to expect
-``o_dat_busy`` high. The RTL times are those of the same test in the second
-simulator with the RTL companion, also from unknown values. The machine was
-shared and loaded, so the user CPU time is given beside the wall time.
+The companion's gate-level tests were run with ``make pnr-gl JOBS=3`` on
+the netlists of ``make synth`` of this release (the companion at 32 chains has
+1,651 cells and 350 flip-flops), with ``GL_NETLIST`` and ``GL_LBIST_NETLIST``
+naming them. All eight tests of the list passed, the hub's three among them.
+Earlier runs of the companion's chain tests, one at a time on a shared and
+loaded machine, gave the times below, with the user CPU time beside the wall
+time. The RTL times are those of the same test in the second simulator with
+the RTL companion, also from unknown values.
 
 .. list-table::
    :header-rows: 1
@@ -1160,8 +1154,7 @@ shared and loaded, so the user CPU time is given beside the wall time.
      - synthesized
      - pass, under 1 s each
 
-With the changed check, ``gate_chain_mem_boot_shift`` also passed. A copy of
-the companion netlist with the data input of one MISR flip-flop
+A copy of the companion netlist with the data input of one MISR flip-flop
 (``u_cmp.misr_r[5]``) tied low failed ``gate_chain_lbist_signature`` at the
 capture of hub 1's signature, which shows that hub 1's companion is the
 netlist and that its signature is compared with the model.
@@ -1803,6 +1796,9 @@ the ``-O1`` runs.
 
 The proofs no longer wait for the simulations. They were held back while
 each step started one job per core, to keep the simulations clear of their
-wall-clock limits. The limits and the testbenches' cycle watchdogs are
-unchanged: 600 s for a run of ``make test`` or a mutant, and 900 s for a
-run of ``make coverage`` that ``make test`` does not make.
+wall-clock limits. The cycle watchdogs are unchanged, and so is the
+wall-clock limit of 600 s for a run of ``make test`` or a mutant. The limit
+of a run of ``make coverage`` that ``make test`` does not make is 1,800 s,
+because ``chain_scan_lb3_hub2`` took 888 s of its former 900 s in the open
+simulator's coverage build during a full ``.ci/run``. A wall-clock limit only
+guards the run against a hang; the test's own limit is its cycle watchdog.

@@ -196,7 +196,7 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--extra", action="append", default=[], help="TOP=FILE added to that testbench's build, * for every one")
     parser.add_argument("--skip", action="append", default=[], help="test left out of the run, by name")

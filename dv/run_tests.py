@@ -284,7 +284,7 @@ def arguments(argv=None):
                              "entries that except=coverage leaves in")
     parser.add_argument("--coverage-only", action="store_true",
                         help="the open simulator runs only the entries that except=coverage leaves in")
-    parser.add_argument("--coverage-timeout", type=int, default=900)
+    parser.add_argument("--coverage-timeout", type=int, default=1800)
     parser.add_argument("--extra", action="append", default=[],
                         help="TOP=FILE added to that testbench's coverage build, * for every one")
     parser.add_argument("--skip", action="append", default=[], help="entry whose coverage data is not kept")
