@@ -1735,7 +1735,8 @@ its 142 other runs 630 s, and the 266 runs of the second simulator 1,732 s.
 Its 60 builds took 3,220 s. The open simulator's chain runs take about eight
 times as long as the same runs in the second simulator, so they set the
 length of the run, which stays above the half hour that the requirements aim
-at.
+at. A second run on the release commit, ordered by the run-time table
+rewritten from the first, took 2,253 s.
 
 The runner starts the longest path to the end first. A build counts its own
 time and that of the longest run that waits for it, and a run its own time.
