@@ -26,14 +26,20 @@ From the first rising clock edge with ``i_rst_n`` low until reset ends, the hub
 holds both send wires low and drives every
 select, enable, shift, capture, update, ``o_mem_ready``, ``o_wake_ack``,
 ``o_irq`` and ``o_pready`` low. No port accepts a transfer while the logic
-behind it is in reset, from the first cycle of reset on. The first cycle after reset accepts an APB access and
-samples the receive wires.
+behind it is in reset, from the first cycle of reset on. The first cycle
+after reset, which ends at the first edge that samples ``i_rst_n`` high,
+accepts an APB access and samples the receive wires.
 
 After reset every register takes its reset value (so the boot mode is BIST),
 the sequence number expected by the engine is 0 with no replay possible, both
 send sides are DOWN, and both links train again as described under
 `Link states and training`_. The staging RAM and the receive buffers are not
 reset and are never read before they are written.
+
+A reset of the hub while its domain is awake drops ``o_mem_ready`` and
+``o_wake_ack`` with ``i_wake_req`` high. When reset ends, a BIST run starts,
+which rewrites every instance and the repair latches, and ``o_wake_ack`` rises
+again with ``o_mem_ready``. No SRAM contents survive a hub reset.
 
 The neighbours of a hub in reset lose lock within 32 bit times, drop their send
 sides toward it to DOWN and answer packets for it with NO_ROUTE. Packets that
@@ -352,7 +358,11 @@ error. A packet that ends bad is never executed. The sending port computes a
 fresh CRC for every packet it sends, so a hub that changes the hop count of a
 forwarded packet sends a correct trailer for the new header. A bad packet that
 is forwarded leaves with a stomped trailer if its trailer had arrived, and
-with ABORT in place of a trailer otherwise.
+with ABORT in place of a trailer otherwise. The buffer entry that becomes its
+bad end is not sent. A packet whose header became the bad end therefore leaves
+nothing, or START and ABORT if its START had already left, and a flit whose
+first bits had already left is finished with zero bits before the ABORT.
+Responses relayed upstream are sent in the same way.
 
 Framing errors
 ~~~~~~~~~~~~~~
@@ -463,7 +473,8 @@ Stop and start
 ~~~~~~~~~~~~~~
 
 Software sets a stop request per port in ``LINK_CTRL``. While it is set, the
-port's receiver sends XOFF at once and again every 256 cycles. When it is
+port's receiver makes XOFF pending at once and every 256 cycles, and sends it
+as an inserted symbol. When it is
 cleared, the receiver sends XON once. The sender that receives XOFF finishes
 the packet in progress under its normal credits and starts no new packet until
 XON arrives or 1,024 cycles pass without XOFF. This is the stop and start link flow
@@ -476,8 +487,8 @@ Control symbols and resync markers are never stopped.
 Link states and training
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The send side of a port is DOWN after reset and whenever its own port's
-receive side is DOWN, and then its credit counter is zero. While DOWN it sends
+The send side of a port is DOWN after reset and from the cycle after its own
+port's receive side goes DOWN, and then its credit counter is zero. While DOWN it sends
 IDLE and, once its receive side is locked, a resync marker every 1,024 cycles
 until a RACK with the current id makes it UP with
 ``C = free``. A packet in progress when the send side goes DOWN ends with ABORT
@@ -634,8 +645,12 @@ hub gets SEQ_ERR with expected value 0 and never a cached answer.
 A command rejected with SEQ_ERR or BUSY does not advance the sequence. A
 command answered with BAD_ADDR, BAD_LEN, REFUSED, NOT_READY or NO_POWER after
 passing the sequence check has been executed: the sequence advances and that response is
-cached. Idempotent commands (PING, REG_READ, SHIFT_LOAD, SHIFT_READ) carry a
-number that is echoed and not checked.
+cached. PING, REG_READ, SHIFT_LOAD and SHIFT_READ carry a number that is
+echoed and not checked. A lost SHIFT_LOAD may be resent only before the
+SHIFT_COMMIT of its bank is sent, and a lost SHIFT_READ only before the next
+SHIFT_LOAD of its bank, because a load that follows a completed commit clears
+the bank's capture. The commit's answer, OK or NOT_READY, tells whether every
+load it covers arrived.
 
 Staging banks and shifts
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -749,7 +764,7 @@ read with ``PSLVERR`` returns zero. ``i_paddr[1:0]`` is ignored. The same
 cases answer a packet with BAD_ADDR or REFUSED.
 
 Writes to ``BOOT_CTRL``, ``MARCH_LEN``, ``MARCH_ELEM`` and ``RECORD`` are
-refused while the sequencer runs a BIST run or a reload. A write to ``RECORD``
+refused while ``SEQ_STATUS[4]`` is set. A write to ``RECORD``
 in the cycle in which a completed run writes the record is refused as well,
 and the record keeps the run's result. Where hardware and
 software change one register in the same cycle, the outcome is given with the
@@ -956,8 +971,11 @@ A BIST run does the following:
 #. First pass over every instance. The first failing row of an instance is
    allocated the spare (ALLOCATED with that row). Further fails in that row
    change nothing. A fail in another row makes the instance UNREPAIRABLE and
-   it leaves the rest of the pass. Instances still NOT_RUN at the end become
-   PASS.
+   it leaves the rest of the pass. It may still be selected for operations
+   issued up to n + 2 cycles after the failing read, where n is the number of
+   instances that read selected. Once every instance has left a pass, the rest
+   of it selects none, and its length is free. Instances still NOT_RUN at the
+   end become PASS.
 #. If any instance is ALLOCATED, the chain is loaded with the enable and row
    of every ALLOCATED instance (others off), checked and updated. A chain check
    failure makes every ALLOCATED instance UNREPAIRABLE.
@@ -1022,8 +1040,8 @@ BIST run. ``o_mem_ready`` falls for its duration and ``o_wake_ack`` stays
 high. The start bit is ignored at any other time.
 
 The boot of 8 instances of 2,048 x 32 bits finishes within 174,032 cycles from
-``i_wake_req`` rising to ``o_mem_ready`` rising, whatever the number of
-repaired instances.
+``i_wake_req`` rising to ``o_mem_ready`` rising with the reset program and one
+background, whatever the number of repaired instances.
 
 Interrupts
 ----------
@@ -1323,7 +1341,7 @@ field named by the commit before it. Reset makes SEED the read field.
      - PATTERN_COUNT
      - read only
      - 0
-     - capture windows completed since the last start, 16 bits
+     - capture windows completed since the last start, 16 bits, wrapping from 65,535 to 0
    * - 12
      - STATUS
      - read only
@@ -1633,9 +1651,9 @@ configuration to its reset values. The data segment therefore refuses a
 commit while the logic behind it is in reset and until compressed mode is
 entered.
 
-A control-segment capture, shift or update in the first cycle after reset is
-taken. An update in that cycle acts on the cleared shift register, which holds
-NOP with field SEED, so it changes nothing and leaves SEED the read field. A
+A control-segment capture, shift or update in the first cycle after reset (see
+`Clocking and reset`_) is taken. An update in that cycle acts on the cleared
+shift register, which holds NOP with field SEED, so it changes nothing and leaves SEED the read field. A
 capture in that cycle loads state IDLE, result NONE, a clear length error
 flag and the reset value of SEED. A shift in that cycle is the first shift of
 a commit, so a WRITE whose first shift falls there is taken at its update.

@@ -142,10 +142,10 @@ Figures of this release, each from the make target named.
 | logic BIST run time from the START_BIST update to DONE | the specification's T = (P + 1)(L - 1)R + P(2S + (N - 1)I + 5) + 5 | equal to T in every run measured, for example 1,567 cycles at 40 chains, P 20, L 32, R 2, N 2, I 2, S 3; 145, 235, 415 and 775 cycles at R 1, 2, 4 and 8 with one signature | `make test` (`chain_lbist_run_time`, `chain_lbist_rates`) |
 | cycles per compressed pattern at L 256, W 32, from the first START of its loads to the last END of its read answers | none set | 14,688 one at a time and 11,821 streamed through both banks on hub 1 (32 chains, two hops); 16,175 and 12,055 on hub 2 (40 chains, three hops) | `make test` (`chain_scan_cost`) |
 | staging RAM macros | two 256 x 32 | 2, 688 of 1,811 um2 | `make synth` |
-| link busy after the first flit lands, sustained 4,096-bit shifts to hub 2, each hop offset by +2% | 95% or more on every link | 100.00%, 98.00%, 96.05% (tester to hub 0, hub 0 to hub 1, hub 1 to hub 2) | `make test` (`chain_shift_sustained_p2`) |
+| link busy (the share of time the wire carries anything but IDLE, from the first START to the last END on each link) over three rounds of 4,096-bit loads and commits to hub 2, each hop offset by +2% | 95% or more on every link | 100.00%, 98.00%, 96.05% (tester to hub 0, hub 0 to hub 1, hub 1 to hub 2) | `make test` (`chain_shift_sustained_p2`) |
 | the same, each hop offset by -2% | 95% or more on every link | 96.52%, 98.18%, 100.00% | `make test` (`chain_shift_sustained_m2`) |
 | wire bits flipped at 1 in 10,000 on every wire during sustained shifts | no corrupted command executes, no shift applies twice, credits restored within 16 packets | held on three seeds, update counts equal to the model | `make test` (`chain_shift_noise_1` to `_3`) |
-| boot of hub 1 (8 x 2,048 x 32) from `i_wake_req` rising to `o_mem_ready` rising | 174,032 cycles or fewer | 84,143 with no fault, 131,472 with mixed faults, 158,042 with seven repairs, 168,282 with eight | `make test` (`chain_mem_boot_clean`, `chain_mem_boot_three`, `chain_mem_boot_seven`, `chain_mem_boot_all8`) |
+| boot of hub 1 (8 x 2,048 x 32) with the reset program and one background, from `i_wake_req` rising to `o_mem_ready` rising | 174,032 cycles or fewer | 84,143 with no fault, 131,472 with mixed faults, 158,042 with seven repairs, 168,282 with eight | `make test` (`chain_mem_boot_clean`, `chain_mem_boot_three`, `chain_mem_boot_seven`, `chain_mem_boot_all8`) |
 | segment pins quiet after a power-off request or a watchdog expiry in mid-commit | within 64 cycles | 5 cycles after power-off, 3 after the expiry | `make test` (`chain_shift_dr5`, `chain_mem_watchdog_commit`) |
 | REG_READ latency from the first START bit to the last END bit | none set | 1,578 cycles through one hop, 2,232 through two, 3,002 through three | `make test` (`chain_latency`) |
 | line and branch coverage of `rtl/`, hub and companion, six exclusions with reasons | 90% or more | 1,713 of 1,713 lines (100.0%), 884 of 886 branches (99.8%), over every unit test and every chain test, the compressed scan tests among them | `make test-coverage` |
