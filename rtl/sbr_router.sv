@@ -97,9 +97,11 @@ module sbr_router
   assign dn_header = cmd_hdr_t'(o_dn_flit.data);
 
   // receive stream holds a flit until taken, or retags it
+  // A disable read after the edge's updates misses the last reset edge, so
+  // the reset terms keep that edge from starting an attempt.
   assume_up_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_up_valid && !o_up_ready |=> i_up_valid && (i_up_flit == $past(
+    i_rst_n && i_up_valid && !o_up_ready |=> i_up_valid && (i_up_flit == $past(
       i_up_flit
   ) || i_up_flit == FLIT_CUT_END));
 
@@ -110,13 +112,13 @@ module sbr_router
 
   assert_dn_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_dn_valid && !i_dn_ready |=> o_dn_valid && (o_dn_flit == $past(
+    i_rst_n && o_dn_valid && !i_dn_ready |=> o_dn_valid && (o_dn_flit == $past(
       o_dn_flit
   ) || o_dn_flit == FLIT_CUT_END));
 
   assert_cmd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(
+    i_rst_n && o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(
       o_cmd_no_route
   ) && (o_cmd_flit == $past(
       o_cmd_flit
@@ -151,7 +153,7 @@ module sbr_router
   // route follows the downstream state at the header
   assert_route_sample :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    route_r == ROUTE_IDLE && i_up_valid && is_head && header.hop != '0
+    i_rst_n && route_r == ROUTE_IDLE && i_up_valid && is_head && header.hop != '0
       |=> route_r == ($past(
       i_dn_tx_up
   ) ? ROUTE_FORWARD : ROUTE_NO_ROUTE));

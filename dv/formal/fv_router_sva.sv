@@ -61,9 +61,11 @@ module fv_router_sva
   end
 
   // receive buffer behaviour
+  // A disable read after the edge's updates misses the last reset edge, so
+  // the reset term keeps that edge from starting an attempt.
   m_up_held :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_up_valid && !o_up_ready |=> i_up_valid && (i_up_flit == $past(
+    i_rst_n && i_up_valid && !o_up_ready |=> i_up_valid && (i_up_flit == $past(
       i_up_flit
   ) || i_up_flit == BAD_END));
 
