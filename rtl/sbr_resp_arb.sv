@@ -115,9 +115,11 @@ module sbr_resp_arb
     end
   end
 
+  // A disable read after the edge's updates misses the last reset edge, so
+  // the reset terms keep that edge from starting an attempt.
   assume_local_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_local_valid && !o_local_ready |=> i_local_valid && $stable(
+    i_rst_n && i_local_valid && !o_local_ready |=> i_local_valid && $stable(
       i_local_flit
   ));
 
@@ -128,7 +130,7 @@ module sbr_resp_arb
   // forwarded stream holds a flit until taken, or retags it
   assume_fwd_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fwd_valid && !o_fwd_ready |=> i_fwd_valid
+    i_rst_n && i_fwd_valid && !o_fwd_ready |=> i_fwd_valid
       && (i_fwd_flit == $past(
       i_fwd_flit
   ) || i_fwd_flit == FLIT_CUT_END));
@@ -139,7 +141,7 @@ module sbr_resp_arb
 
   assert_up_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_up_valid && !i_up_ready |=> o_up_valid
+    i_rst_n && o_up_valid && !i_up_ready |=> o_up_valid
       && (o_up_flit == $past(
       o_up_flit
   ) || o_up_flit == FLIT_CUT_END));
@@ -164,7 +166,7 @@ module sbr_resp_arb
   // fairness, a waiting head gets the next grant
   assert_round_robin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    owner_r == OWNER_NONE && local_head && fwd_head
+    i_rst_n && owner_r == OWNER_NONE && local_head && fwd_head
       |=> owner_r == ($past(
       fwd_last_r
   ) ? OWNER_LOCAL : OWNER_FWD));

@@ -77,9 +77,11 @@ module fv_resp_arb_sva
   end
 
   // sources
+  // A disable read after the edge's updates misses the last reset edge, so
+  // the reset terms keep that edge from starting an attempt.
   m_local_held :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_local_valid && !o_local_ready |=> i_local_valid && $stable(
+    i_rst_n && i_local_valid && !o_local_ready |=> i_local_valid && $stable(
       i_local_flit
   ));
 
@@ -89,7 +91,7 @@ module fv_resp_arb_sva
 
   m_fwd_held :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fwd_valid && !o_fwd_ready |=> i_fwd_valid && (i_fwd_flit == $past(
+    i_rst_n && i_fwd_valid && !o_fwd_ready |=> i_fwd_valid && (i_fwd_flit == $past(
       i_fwd_flit
   ) || i_fwd_flit == BAD_END));
 
