@@ -71,9 +71,11 @@ module fv_credit_sva
 
   // a token arriving with the acknowledge would change the count, and the
   // line never carries both in one cycle
+  // A disable read after the edge's updates misses the last reset edge, so
+  // the reset terms keep that edge from starting an attempt.
   a_stale_rack_ignored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rx_rack && !rack_current && i_rx_locked && !i_rx_token
+    i_rst_n && i_rx_rack && !rack_current && i_rx_locked && !i_rx_token
       |=> o_credits == $past(
       o_credits
   ) - CREDIT_W'($past(
@@ -82,7 +84,7 @@ module fv_credit_sva
 
   a_rack_sets_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rack_current && i_rx_locked |=> COUNT_W'(o_credits) == $past(
+    i_rst_n && rack_current && i_rx_locked |=> COUNT_W'(o_credits) == $past(
       rack_expect
   ));
 
