@@ -171,9 +171,11 @@ module fv_rx_fifo_sva
   a_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full == (model_count_r == FULL_COUNT));
 
+  // A disable read after the edge's updates misses the last reset edge, where
+  // the buffer still holds o_valid low.
   a_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid == (model_pending_r || model_count_r != '0));
+    o_valid == (i_rst_n && (model_pending_r || model_count_r != '0)));
 
   a_pending_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -188,7 +190,8 @@ module fv_rx_fifo_sva
 
   a_tagged_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    track_r && track_ahead_r == '0 && !model_pending_r |-> o_valid && o_flit == track_flit_r);
+    track_r && track_ahead_r == '0 && !model_pending_r |-> (o_valid || !i_rst_n)
+      && o_flit == track_flit_r);
 
   // with the receive path framing, an abort never reaches an earlier packet
   a_earlier_kept :
