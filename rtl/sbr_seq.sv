@@ -305,11 +305,12 @@ module sbr_seq
       i_wake_req
   ));
 
+  // a reset also drops it, and after a one-cycle reset the fall is sampled outside disable iff
   assert_ack_fall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
       o_wake_ack
   ) |-> $past(
-      !i_wake_req || !i_pwr_good
+      !i_wake_req || !i_pwr_good || !i_rst_n
   ));
 
   assert_ack_needs_req :
