@@ -319,9 +319,11 @@ module sbr_seq
   ));
 
   // power-off: stop in the next cycle, engines idle well inside the bound (two cycles go to the synchronizer)
+  // disable iff can already see the reset released at its last edge, so the i_rst_n terms keep
+  // that edge from starting an attempt
   assert_power_off_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    power_fall |=> o_stop && !o_mem_ready && !o_wake_ack && !o_record_write);
+    i_rst_n && power_fall |=> o_stop && !o_mem_ready && !o_wake_ack && !o_record_write);
 
   assert_power_off_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -330,7 +332,7 @@ module sbr_seq
 
   assert_expiry_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    expired && power_ok |=> o_timeout && !o_mem_ready && !o_record_write);
+    i_rst_n && expired && power_ok |=> o_timeout && !o_mem_ready && !o_record_write);
 
   assert_no_action_stopping :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
