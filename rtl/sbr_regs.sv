@@ -338,14 +338,16 @@ module sbr_regs
 
 `ifndef SYNTHESIS
   // a request returns exactly one cycle later
+  // disable iff can already see the reset released at its last edge, so the i_rst_n terms keep
+  // that edge from starting an attempt
   assert_pkt_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pkt_req |=> o_pkt_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_pkt_req |=> o_pkt_done);
 
   assert_pkt_done_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pkt_done |-> $past(i_pkt_req));
 
   assert_apb_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) apb_grant |=> o_apb_done);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && apb_grant |=> o_apb_done);
 
   assert_one_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_apb_done |-> !o_pkt_done);
@@ -356,7 +358,7 @@ module sbr_regs
 
   assume_apb_wait :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_apb_req && i_pkt_req |=> i_apb_req && $stable(
+    i_rst_n && i_apb_req && i_pkt_req |=> i_apb_req && $stable(
       i_apb_addr
   ) && $stable(
       i_apb_write
