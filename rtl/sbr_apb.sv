@@ -57,9 +57,11 @@ module sbr_apb
   assume_enable_with_select :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
 
+  // disable iff can already see the reset released at its last edge, so the i_rst_n terms keep
+  // that edge from starting an attempt
   assume_access_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    access_phase && !o_pready |=> access_phase && $stable(
+    i_rst_n && access_phase && !o_pready |=> access_phase && $stable(
       i_paddr
   ) && $stable(
       i_pwrite
@@ -78,7 +80,7 @@ module sbr_apb
   assert property (@(posedge i_clk) !i_rst_n |=> !o_pready);
 
   assert_request_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req |=> o_pready || o_req);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_req |=> o_pready || o_req);
 `endif
 
 endmodule
