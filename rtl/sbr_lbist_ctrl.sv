@@ -299,18 +299,23 @@ module sbr_lbist_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     update && op == OP_NOP |-> result_nxt == result_r);
 
+  // i_rst_n heads the antecedents that span edges, because disable iff reads a reset released
+  // by the edge itself as already high at that edge
   assert_busy_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    update && op inside {OP_WRITE, OP_START_BIST, OP_START_SCAN} && run_busy
+    i_rst_n && update && op inside {OP_WRITE, OP_START_BIST, OP_START_SCAN} && run_busy
       |=> result_r == RESULT_BUSY);
 
   assert_power_second :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    update && op inside {OP_WRITE, OP_START_BIST, OP_START_SCAN} && !run_busy && !i_awake
+    i_rst_n && update && op inside {OP_WRITE, OP_START_BIST, OP_START_SCAN} && !run_busy && !i_awake
       |=> result_r == RESULT_NO_POWER);
 
   assert_read_field :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) update |=> read_field_r == $past(field));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && update |=> read_field_r == $past(
+      field
+  ));
 
   assert_result_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) result_r <= RESULT_BAD_OP);
