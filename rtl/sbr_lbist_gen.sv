@@ -66,8 +66,12 @@ module sbr_lbist_gen
   assert_seed_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> i_seed != '0);
 
+  // i_rst_n heads the antecedents that span edges, because disable iff reads a reset released
+  // by the edge itself as already high at that edge
   assert_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |=> gen_r == $past(i_seed));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_load |=> gen_r == $past(
+      i_seed
+  ));
 
   assert_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_load && i_clear |=> gen_r == '0);
