@@ -396,8 +396,10 @@ module sbr_lbist_seq
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start_bist || i_start_scan || i_stop || i_exit |-> !i_dat_sel);
 
+  // i_rst_n heads the antecedents that span edges, because disable iff reads a reset released
+  // by the edge itself as already high at that edge
   assume_cfg_stable :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) running |=> $stable(i_cfg));
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && running |=> $stable(i_cfg));
 
   // scan enable settles around every capture pulse
   a_scan_stable_at_clock :
@@ -442,7 +444,7 @@ module sbr_lbist_seq
     o_test_mode == (state_r inside {STATE_BIST, STATE_WINDOW, STATE_SCAN, STATE_DONE, STATE_STOPPED}));
 
   a_generator_follows_test_mode :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gen_enable |=> o_test_mode);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_gen_enable |=> o_test_mode);
 
   a_clock_only_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_clk_en |-> $past(running));
