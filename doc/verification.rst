@@ -496,6 +496,11 @@ checked after a halt. The generator shows on ``o_chain_si`` in STOPPED, and
 after an EXIT or an abort the tests enter compressed mode, which keeps G, to
 show it.
 
+A reset is given as the number of rising edges with ``i_rst_n`` low. The
+hub's commit engine is reset at the first of them, so a commit under way
+drives nothing from that edge on, and a new commit may take its first step in
+the first cycle after the last one.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74

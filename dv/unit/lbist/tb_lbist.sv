@@ -511,9 +511,16 @@ module tb_lbist
   // commit is driven on through the reset, as a hub outside that reset would.
   bit commit_keep = 1'b0;
 
+  // a reset of one edge cuts a commit under way at that edge, while the next commit may take
+  // its first step there; such a step reuses the edge instead of waiting for another
+  bit commit_stepped = 1'b0;
+  bit step_here = 1'b0;
+  longint cut_cycle = -1;
+
   task automatic hub_step(output bit cut);
-    step();
-    cut = reset_edge && !rst_n && !commit_keep;
+    if (!step_here) step();
+    step_here = 1'b0;
+    cut = reset_edge && !commit_keep && (!rst_n || commit_stepped);
     if (cut) begin
       ctl_sel = 1'b0;
       dat_sel = 1'b0;
@@ -521,6 +528,9 @@ module tb_lbist
       seg_shift = 1'b0;
       seg_update = 1'b0;
       seg_tdi = 1'b0;
+      cut_cycle = cycle;
+    end else begin
+      commit_stepped = 1'b1;
     end
   endtask
 
@@ -534,6 +544,7 @@ module tb_lbist
       wait (requests.size() != 0);
       r = requests.pop_front();
       commit_keep = r.keep;
+      commit_stepped = 1'b0;
       commit_captured = '0;
       if (r.data) commit_bits = random_bank();
       else commit_bits = {'0, r.word};
@@ -543,7 +554,8 @@ module tb_lbist
 
       cut = 1'b0;
       if (r.select_cycle > 0) begin
-        if (cycle >= r.select_cycle)
+        step_here = cycle == r.select_cycle && cycle == cut_cycle;
+        if (cycle >= r.select_cycle && !step_here)
           error($sformatf("test: select cycle %0d already past", r.select_cycle));
         while (cycle < r.select_cycle - 1) step();
       end
@@ -696,6 +708,8 @@ module tb_lbist
     int unsigned field = word[35:32];
     int unsigned state = expect_at(update_cycle).state;
     bit running;
+    // an update at a reset edge is lost to the reset
+    if (!rst_n) return;
     if (op inside {LBM_OP_WRITE, LBM_OP_START_BIST, LBM_OP_START_SCAN} &&
         update_cycle - awake_changed < SYNC_MARGIN && update_cycle != update_near_power)
       error("test: update too close to a change of the power inputs");
@@ -1119,16 +1133,21 @@ module tb_lbist
     model_compare_domain(model.domain, "after the window");
   endfunction
 
-  // reset and power; a commit may start in the first cycle after the reset
-  task automatic reset_companion(int unsigned cycles = 3, bit first_commit = 1'b0,
+  // reset and power: i_rst_n low at `edges` rising edges, the first of them ending cycle
+  // reset_from; a commit may start in the first cycle after the reset
+  longint reset_from = -1;
+
+  task automatic reset_companion(int unsigned edges = 4, bit first_commit = 1'b0,
                                  bit first_capture = 1'b1, logic [CTL_BITS-1:0] first_word = '0,
                                  int unsigned first_length = CTL_BITS, bit first_data = 1'b0);
     int unsigned ticket;
+    if (edges == 0) error("test: reset of no edge");
     if (model != null) wait_until(model.now);
     @(posedge clk);
     #0.5;
     rst_n = 1'b0;
-    wait_cycles(cycles);
+    reset_from = cycle;
+    if (edges > 1) wait_cycles(edges - 1);
     after_monitor();
     ctl.reset();
     plan.delete();
@@ -1149,6 +1168,10 @@ module tb_lbist
     chain_shifts = 0;
     scan_count = 0;
     commit_counting = 1'b0;
+
+    // the model never saw the cells that a commit kept from it shifted, and after a reset of one
+    // edge they still reach o_dat_tdo before the domain's held reset clears them
+    if (model_blind && model != null) model.domain.set_all_unknown();
     model_blind = 1'b0;
     if (first_commit)
       ticket = commit_push(first_data, first_capture, first_length, first_word, cycle + 1, 1'b1);

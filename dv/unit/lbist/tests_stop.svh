@@ -180,7 +180,7 @@ endtask
 // reset in mid-run, then a control commit from the first cycle after it
 task automatic reset_at(longint target, bit capture, logic [31:0] patterns);
   wait_until(target);
-  reset_companion(4, 1'b1, capture, ctl_word(LBM_OP_WRITE, LBM_FIELD_PATTERNS, patterns));
+  reset_companion(5, 1'b1, capture, ctl_word(LBM_OP_WRITE, LBM_FIELD_PATTERNS, patterns));
   if (ctl.field_value[LBM_FIELD_PATTERNS] != patterns) error("test: first write not predicted");
   status();
   status();
@@ -230,14 +230,14 @@ endtask
 
 // a control commit whose 40 shifts end as the reset begins, its update cut by the reset; the
 // word is chosen so that the 39 shifts taken leave WRITE PATTERNS 10 in the shift register
-task automatic shifted_then_reset(int unsigned cycles, bit first_commit, bit first_capture,
+task automatic shifted_then_reset(int unsigned edges, bit first_commit, bit first_capture,
                                   logic [CTL_BITS-1:0] first_word, int unsigned first_length);
   logic [CTL_BITS-1:0] left = ctl_word(LBM_OP_WRITE, LBM_FIELD_PATTERNS, 32'd10);
   longint t = cycle + 50;
   int unsigned cut_before = commits_cut;
   void'(commit_push(1'b0, 1'b1, CTL_BITS, left >> 1, t - 40));
   wait_until(t);
-  reset_companion(cycles, first_commit, first_capture, first_word, first_length);
+  reset_companion(edges, first_commit, first_capture, first_word, first_length);
   if (commits_cut != cut_before + 1) error("test: control commit not cut by the reset");
 endtask
 
@@ -259,17 +259,17 @@ task automatic test_reset_first();
   // from IDLE, the last word shifted names PATTERNS
   ctl_commit(LBM_OP_NOP, LBM_FIELD_PATTERNS, '0);
   wait_cycles(10);
-  reset_companion(3, 1'b1, 1'b0, '0, 0);
+  reset_companion(4, 1'b1, 1'b0, '0, 0);
   read_seed_status();
-  reset_companion(1, 1'b1, 1'b0, '0, 0);
+  reset_companion(2, 1'b1, 1'b0, '0, 0);
   read_seed_status();
 
   // a WRITE shifted in and cut by the reset, with nothing else going, then in mid-run
-  shifted_then_reset(3, 1'b1, 1'b0, '0, 0);
+  shifted_then_reset(4, 1'b1, 1'b0, '0, 0);
   read_seed_status();
   stop_config();
   ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
-  shifted_then_reset(4, 1'b1, 1'b0, '0, 0);
+  shifted_then_reset(5, 1'b1, 1'b0, '0, 0);
   read_seed_status();
   wake_domain();
 
@@ -284,7 +284,7 @@ task automatic test_reset_first();
   wake_domain();
   stop_config();
   ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
-  shifted_then_reset(2, 1'b1, 1'b0, ctl_word(LBM_OP_WRITE, LBM_FIELD_PATTERNS, 32'd16), CTL_BITS);
+  shifted_then_reset(3, 1'b1, 1'b0, ctl_word(LBM_OP_WRITE, LBM_FIELD_PATTERNS, 32'd16), CTL_BITS);
   if (ctl.field_value[LBM_FIELD_PATTERNS] != 32'd16) error("test: first write not predicted");
   status();
   status();
@@ -329,15 +329,15 @@ task automatic test_reset_data();
   ticket = commit_push(1'b1, 1'b1, bits, '0, cycle + 4, 1'b0, -1, 1'b1);
   wait_until(cycle + 20);
   model_plan_off = 1'b0;
-  reset_companion(3);
+  reset_companion(4);
   commit_wait(ticket);
   wake_domain();
   scan_after_reset();
 
   // from the first cycle after a reset in IDLE, with and without capture
-  reset_companion(3, 1'b1, 1'b1, '0, bits, 1'b1);
+  reset_companion(4, 1'b1, 1'b1, '0, bits, 1'b1);
   scan_after_reset();
-  reset_companion(1, 1'b1, 1'b0, '0, bits, 1'b1);
+  reset_companion(2, 1'b1, 1'b0, '0, bits, 1'b1);
   scan_after_reset();
 
   // from the first cycle after a reset that cut a data commit in mid-shift
@@ -348,7 +348,7 @@ task automatic test_reset_data();
   ticket = commit_push(1'b1, 1'b1, bits, '0, cycle + 4);
   wait_until(cycle + 20);
   model_plan_off = 1'b0;
-  reset_companion(3, 1'b1, 1'b1, '0, bits, 1'b1);
+  reset_companion(4, 1'b1, 1'b1, '0, bits, 1'b1);
   commit_wait(ticket);
   if (commits_cut != cut_before + 1) error("test: data commit not cut by the reset");
   wake_domain();
@@ -435,15 +435,15 @@ task automatic random_action();
   end else if (pick < 88) begin
     // in the first cycle after the reset: nothing, a WRITE, an update alone or a data commit
     int unsigned first = $urandom_range(3);
-    int unsigned cycles = 1 + $urandom_range(4);
+    int unsigned edges = 2 + $urandom_range(4);
     wait_cycles($urandom_range(200));
     case (first)
-      0: reset_companion(cycles);
+      0: reset_companion(edges);
       1:
-      reset_companion(cycles, 1'b1, $urandom_range(1), ctl_word(
+      reset_companion(edges, 1'b1, $urandom_range(1), ctl_word(
                       LBM_OP_WRITE, LBM_FIELD_SEED, $urandom | 1));
-      2: reset_companion(cycles, 1'b1, 1'b0, '0, 0);
-      default: reset_companion(cycles, 1'b1, $urandom_range(1), '0, 1 + $urandom_range(60), 1'b1);
+      2: reset_companion(edges, 1'b1, 1'b0, '0, 0);
+      default: reset_companion(edges, 1'b1, $urandom_range(1), '0, 1 + $urandom_range(60), 1'b1);
     endcase
   end else begin
     wait_cycles($urandom_range(300));
