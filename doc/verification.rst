@@ -576,6 +576,22 @@ the first cycle after the last one.
        with and without capture from the first cycle after a reset in IDLE
        and after a reset that cut a data commit, each ignored. STATUS and G
        in compressed mode afterwards show that no shift was taken
+   * - ``unit_lbist_reset_short_1`` to ``_3``
+     - resets of one, two and three edges (``+reset_edges=``) in IDLE, in
+       the capture, a shift and the update of a control commit, with the
+       update a WRITE or a START_BIST, in the first cycle of test mode after
+       START_BIST and START_SCAN, in the capture, a shift and the update of a
+       data commit, at the first pulse of a compressed window and between
+       windows, in a run (a first-load shift, a cycle with a generator step
+       requested, an unloading shift and a cycle between two of them, the
+       settle, a pulse and the last cycle of a window, the last chain shift
+       and the cycle after it), in DONE, STOPPED and ABORTED, and in cycle a
+       of a power abort. An op whose update falls on a reset edge must not be
+       taken. The first cycle after each reset holds an update alone, the
+       first shift of a WRITE, or a capture followed by that WRITE, and every
+       field is then read back.
+       ``sva_lbist_reset_short_1`` runs the resets of one edge with the
+       checker ``fv_lbist_sva`` bound in
    * - ``unit_lbist_random_1`` to ``_3``
      - 200 random actions each: writes of any field and value, starts, STOP,
        EXIT, NOP and unassigned ops at random cycles, patterns of random

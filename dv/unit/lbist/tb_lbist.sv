@@ -1397,6 +1397,16 @@ module tb_lbist
 
   `include "tests_cover.svh"
 
+  // each process draws its random stream from the processes declared before it, so a test
+  // added later goes last and leaves the streams of the tests above as they were
+  initial begin
+    wait (started);
+    if (test_name == "unit_lbist_reset_short") begin
+      test_reset_short();
+      finished = 1'b1;
+    end
+  end
+
   initial begin
     int unsigned seed;
     string names[$] = '{
@@ -1416,6 +1426,7 @@ module tb_lbist
         "unit_lbist_reset_run",
         "unit_lbist_reset_first",
         "unit_lbist_reset_data",
+        "unit_lbist_reset_short",
         "unit_lbist_random"
     };
     names = {names, cover_names};

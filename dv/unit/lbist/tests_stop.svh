@@ -355,6 +355,157 @@ task automatic test_reset_data();
   scan_after_reset();
 endtask
 
+// a reset of reset_edges edges, the first of them ending cycle x. The first cycle after it holds
+// an update alone, the first shift of a WRITE, or a capture followed by that WRITE, taken in
+// turn. Every field is then read back, and the domain is woken where test mode fell.
+int unsigned reset_edges = 1;
+int unsigned short_resets = 0;
+
+task automatic short_reset(longint x);
+  int unsigned access = short_resets % 3;
+  logic [31:0] patterns = 32'd20 + short_resets;
+  logic [CTL_BITS-1:0] word = ctl_word(LBM_OP_WRITE, LBM_FIELD_PATTERNS, patterns);
+  bit held;
+  wait_until(x - 1);
+  if (cycle != x - 1)
+    error($sformatf("test: reset for cycle %0d placed in cycle %0d", x, cycle + 1));
+  held = expect_at(x).test_mode;
+  note($sformatf(
+       "reset of %0d edges from cycle %0d in %s", reset_edges, x, state_name(expect_at(x).state)));
+  short_resets++;
+  case (access)
+    0: reset_companion(reset_edges, 1'b1, 1'b0, '0, 0);
+    1: reset_companion(reset_edges, 1'b1, 1'b0, word);
+    default: reset_companion(reset_edges, 1'b1, 1'b1, word);
+  endcase
+  if (reset_from != x) error($sformatf("test: reset from cycle %0d, not %0d", reset_from, x));
+  if (access == 0) read_seed_status();
+  else if (awake_in && ctl.field_value[LBM_FIELD_PATTERNS] != patterns)
+    error("test: first write not predicted");
+  for (int unsigned field = 0; field < NUM_FIELDS; field++) ctl_commit(LBM_OP_NOP, field, '0);
+  if (held && !u_domain.held_reset) error("domain not held in reset after the reset");
+  if (u_domain.held_reset || !awake_in) begin
+    set_power(1'b1, 1'b0);
+    set_power(1'b1, 1'b1);
+  end
+endtask
+
+// an op whose update lands offset cycles before the first reset edge
+task automatic op_then_reset(int unsigned op, longint offset);
+  longint select = cycle + 5;
+  void'(ctl_push(op, LBM_FIELD_PATTERNS, 32'd5, 1'b1, select, -1));
+  short_reset(select + CTL_BITS + 2 + offset);
+endtask
+
+// a data commit in SCAN, hidden from the model, cut by a reset offset cycles after its select
+task automatic data_then_reset(longint offset);
+  int unsigned cut_before = commits_cut;
+  longint select = cycle + 4;
+  int unsigned ticket;
+  model_plan_off = 1'b1;
+  ticket = commit_push(1'b1, 1'b1, 8 + 24 + DEPTH, '0, select);
+  short_reset(select + offset);
+  commit_wait(ticket);
+  model_plan_off = 1'b0;
+  if (commits_cut != cut_before + 1) error("test: data commit not cut by the reset");
+endtask
+
+task automatic test_reset_short();
+  int unsigned bits = 8 + 24 + DEPTH;
+  int unsigned cut_before;
+  int unsigned ticket;
+  longint offsets[$];
+  longint target;
+  longint a;
+  if ($value$plusargs("reset_edges=%d", reset_edges))
+    note($sformatf("resets of %0d edges", reset_edges));
+  start_up(24, 31);
+
+  // idle
+  stop_config();
+  short_reset(cycle + 10);
+
+  // a control commit in its capture, a shift and its update, the update a WRITE or a start
+  offsets = '{-longint'(CTL_BITS) - 1, -20, 0};
+  foreach (offsets[i]) begin
+    cut_before = commits_cut;
+    stop_config();
+    op_then_reset(LBM_OP_WRITE, offsets[i]);
+    if (commits_cut != cut_before + 1) error("test: control commit not cut by the reset");
+  end
+  stop_config();
+  op_then_reset(LBM_OP_START_BIST, 0);
+
+  // the first cycle of test mode after a start
+  stop_config();
+  op_then_reset(LBM_OP_START_BIST, 1);
+  stop_config();
+  op_then_reset(LBM_OP_START_SCAN, 1);
+
+  // a data commit in its capture, a shift and its update
+  offsets = '{1, 12, bits + 2};
+  foreach (offsets[i]) begin
+    stop_config();
+    ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+    data_then_reset(offsets[i]);
+  end
+
+  // compressed scan at the first pulse of a window and between windows
+  for (int unsigned k = 0; k < 2; k++) begin
+    stop_config();
+    ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+    model_plan_off = 1'b1;
+    ticket = commit_push(1'b1, 1'b1, bits, '0, cycle + 4);
+    commit_wait(ticket);
+    a = update_cycle + 2;
+    short_reset(k == 0 ? a + 1 + ctl.field_value[LBM_FIELD_SETTLE] : window_end(a) + 3);
+    model_plan_off = 1'b0;
+  end
+
+  // a run: shifts of the first load and between them, an unloading shift, the settle, a pulse
+  // and the last cycle of a window, the last chain shift and the cycle after it
+  for (int unsigned k = 0; k < 9; k++) begin
+    stop_config();
+    ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+    case (k)
+      0: target = run_shifts[2];
+      1: target = run_shifts[3] - 2;
+      2: target = run_shifts[24 + 5];
+      3: target = run_windows[0] + 1;
+      4: target = run_windows[0] + 1 + ctl.field_value[LBM_FIELD_SETTLE];
+      5: target = window_end(run_windows[1]);
+      6: target = run_done - 2;
+      7: target = run_done - 1;
+      default: target = run_shifts[24 + 6] + 1;
+    endcase
+    short_reset(target);
+  end
+
+  // DONE, STOPPED and ABORTED
+  stop_config();
+  enter_state(LBM_STATE_DONE, target);
+  short_reset(cycle + 5);
+  stop_config();
+  enter_state(LBM_STATE_STOPPED, target);
+  short_reset(cycle + 10);
+  stop_config();
+  enter_state(LBM_STATE_ABORTED, target);
+  short_reset(cycle + 10);
+
+  // cycle a of a power abort in mid-run, test mode still high
+  stop_config();
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  set_power(1'b1, 1'b0, 1'b0, run_shifts[30] - 2);
+  short_reset(power_fell + 2);
+
+  // a whole run afterwards
+  stop_config();
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  wait_until(run_done + 2);
+  read_results();
+  model_check_signature();
+endtask
+
 // random ops, data commits, power falls and resets at random cycles, all predicted
 task automatic random_write();
   int unsigned field = $urandom_range(NUM_FIELDS - 1);
