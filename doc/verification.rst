@@ -501,6 +501,14 @@ hub's commit engine is reset at the first of them, so a commit under way
 drives nothing from that edge on, and a new commit may take its first step in
 the first cycle after the last one.
 
+The testbench changes ``i_rst_n`` 0.5 ns after a rising edge. With
+``+reset_at_edge`` it changes it instead by a nonblocking assignment at the
+rising edge, as a reset synchronizer flop does. The companion samples the old
+value at that edge in both cases and sees the same cycles, but a simulator may
+read the new value in the ``disable iff`` of a concurrent assertion at that
+edge. An attempt can then start at the last reset edge and be checked at the
+next edge against the reset values.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
@@ -592,6 +600,13 @@ the first cycle after the last one.
        field is then read back.
        ``sva_lbist_reset_short_1`` runs the resets of one edge with the
        checker ``fv_lbist_sva`` bound in
+   * - ``unit_lbist_reset_edge_1``, ``_3``
+     - the resets of ``unit_lbist_reset_short_1`` and ``_3``, with the same
+       seeds, asserted and released at the rising edge
+       (``+reset_at_edge``). Every check of those tests applies, and no
+       assertion may fail at the first edge after a reset.
+       ``sva_lbist_reset_edge_1`` runs the resets of one edge with the
+       checker bound in
    * - ``unit_lbist_random_1`` to ``_3``
      - 200 random actions each: writes of any field and value, starts, STOP,
        EXIT, NOP and unassigned ops at random cycles, patterns of random

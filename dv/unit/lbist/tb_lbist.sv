@@ -1133,6 +1133,22 @@ module tb_lbist
     model_compare_domain(model.domain, "after the window");
   endfunction
 
+  // i_rst_n changes half a step after a rising edge, or with +reset_at_edge by a nonblocking
+  // assignment at the edge, as a reset synchronizer flop drives it. The companion samples the
+  // old value at that edge in both cases.
+  bit reset_at_edge = 1'b0;
+
+  task automatic drive_reset(bit value);
+    @(posedge clk);
+    if (reset_at_edge) begin
+      rst_n <= value;
+      #0.5;
+    end else begin
+      #0.5;
+      rst_n = value;
+    end
+  endtask
+
   // reset and power: i_rst_n low at `edges` rising edges, the first of them ending cycle
   // reset_from; a commit may start in the first cycle after the reset
   longint reset_from = -1;
@@ -1143,9 +1159,7 @@ module tb_lbist
     int unsigned ticket;
     if (edges == 0) error("test: reset of no edge");
     if (model != null) wait_until(model.now);
-    @(posedge clk);
-    #0.5;
-    rst_n = 1'b0;
+    drive_reset(1'b0);
     reset_from = cycle;
     if (edges > 1) wait_cycles(edges - 1);
     after_monitor();
@@ -1175,9 +1189,7 @@ module tb_lbist
     model_blind = 1'b0;
     if (first_commit)
       ticket = commit_push(first_data, first_capture, first_length, first_word, cycle + 1, 1'b1);
-    @(posedge clk);
-    #0.5;
-    rst_n = 1'b1;
+    drive_reset(1'b1);
     checking = 1'b1;
     if (first_commit) commit_wait(ticket);
   endtask
@@ -1433,6 +1445,8 @@ module tb_lbist
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_lbist_reset_values";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     trace = $test$plusargs("trace");
+    reset_at_edge = $test$plusargs("reset_at_edge");
+    if (reset_at_edge) note("reset driven at the rising edge");
     ctl = new(NUM_CHAINS);
     domain_cfg = new(NUM_CHAINS);
     if (names.find_first_index(n) with (n == test_name).size() == 0) begin
