@@ -390,7 +390,7 @@ Settle cycles are given by the specification inside a capture window. A STOP, EX
 
 The cover points reach the end of a compressed and of a logic BIST window, a window with S = 0, a rise of ``o_scan_en`` S + 1 cycles after the last pulse, a STOP in the cycle after a pulse, the trailing chain shift at u + 1, an abort in a window, a taken WRITE that changes a field, a START_BIST while idle and awake, and a WRITE refused in a run.
 
-The checker ``fv_lbist_sva`` holds every property but the helpers, with the same models, and is bound into ``sbr_lbist`` with the same four registers. It checks from the first reset edge on, because the testbench starts the companion from random values. The ``sva_lbist_*`` regression entries run it in both simulators with the field, window, compressed scan, busy, stop, power, one-edge reset and random tests of the unit testbench, the random test also with 40 chains. These entries are listed as known failures while the unit testbench still expects ``o_dat_busy`` low in reset, and in those runs the checker reported no failure.
+The checker ``fv_lbist_sva`` holds every property but the helpers, with the same models, and is bound into ``sbr_lbist`` with the same four registers. It checks from the first reset edge on, because the testbench starts the companion from random values. The ``sva_lbist_*`` regression entries run it in both simulators with the field, window, compressed scan, busy, stop, power, one-edge reset and random tests of the unit testbench, the random test also with 40 chains and the one-edge reset test also with the reset released at the clock edge. The checker reports no failure in any of them.
 
 The jobs were also run against copies of the companion with one line changed. These are deliberate test bugs, made on copies and never in ``rtl/``. The table gives, for each copy, the jobs that fail and the first failing assertions with the step of the counterexample, from a bounded run of the job's assertions (Yices, 45 steps) unless the job's own proof is named. The same copies were run with the checker in the second simulator (every ``sva_lbist_*`` test but the one with 40 chains), and the last column names the checker's assertions that failed. Every assertion of the checker fails on at least one copy.
 
