@@ -496,6 +496,19 @@ checked after a halt. The generator shows on ``o_chain_si`` in STOPPED, and
 after an EXIT or an abort the tests enter compressed mode, which keeps G, to
 show it.
 
+A reset is given as the number of rising edges with ``i_rst_n`` low. The
+hub's commit engine is reset at the first of them, so a commit under way
+drives nothing from that edge on, and a new commit may take its first step in
+the first cycle after the last one.
+
+The testbench changes ``i_rst_n`` 0.5 ns after a rising edge. With
+``+reset_at_edge`` it changes it instead by a nonblocking assignment at the
+rising edge, as a reset synchronizer flop does. The companion samples the old
+value at that edge in both cases and sees the same cycles, but a simulator may
+read the new value in the ``disable iff`` of a concurrent assertion at that
+edge. An attempt can then start at the last reset edge and be checked at the
+next edge against the reset values.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 74
@@ -571,6 +584,29 @@ show it.
        with and without capture from the first cycle after a reset in IDLE
        and after a reset that cut a data commit, each ignored. STATUS and G
        in compressed mode afterwards show that no shift was taken
+   * - ``unit_lbist_reset_short_1`` to ``_3``
+     - resets of one, two and three edges (``+reset_edges=``) in IDLE, in
+       the capture, a shift and the update of a control commit, with the
+       update a WRITE or a START_BIST, in the first cycle of test mode after
+       START_BIST and START_SCAN, in the capture, a shift and the update of a
+       data commit, at the first pulse of a compressed window and between
+       windows, in a run (a first-load shift, a cycle with a generator step
+       requested, an unloading shift and a cycle between two of them, the
+       settle, a pulse and the last cycle of a window, the last chain shift
+       and the cycle after it), in DONE, STOPPED and ABORTED, and in cycle a
+       of a power abort. An op whose update falls on a reset edge must not be
+       taken. The first cycle after each reset holds an update alone, the
+       first shift of a WRITE, or a capture followed by that WRITE, and every
+       field is then read back.
+       ``sva_lbist_reset_short_1`` runs the resets of one edge with the
+       checker ``fv_lbist_sva`` bound in
+   * - ``unit_lbist_reset_edge_1``, ``_3``
+     - the resets of ``unit_lbist_reset_short_1`` and ``_3``, with the same
+       seeds, asserted and released at the rising edge
+       (``+reset_at_edge``). Every check of those tests applies, and no
+       assertion may fail at the first edge after a reset.
+       ``sva_lbist_reset_edge_1`` runs the resets of one edge with the
+       checker bound in
    * - ``unit_lbist_random_1`` to ``_3``
      - 200 random actions each: writes of any field and value, starts, STOP,
        EXIT, NOP and unassigned ops at random cycles, patterns of random
