@@ -42,7 +42,7 @@ module sbr_power #(
   longint unsigned ready_cycle = 0;
   longint unsigned boot_cycles = 0;
   bit ready_seen = 1'b0;
-  int unsigned reset_age = 0;
+  bit reset_edge = 1'b0;
   int unsigned phase = PHASE_WAIT;
   int unsigned updates = 0;
   longint unsigned select_cycles = 0;
@@ -60,6 +60,7 @@ module sbr_power #(
   always @(posedge i_clk) begin
     cycle++;
     hub_cycle[HUB] = cycle;
+    reset_edge = i_rst_n !== 1'b1;
   end
 
   // pins change just after a hub edge; they are asynchronous to the hub all the same
@@ -137,8 +138,8 @@ module sbr_power #(
     longint unsigned since_off;
     any_select = i_tb_sel != '0;
     chain_active = i_rep_shift === 1'b1 || i_rep_update === 1'b1;
-    reset_age = i_rst_n ? 0 : reset_age + 1;
-    if (reset_age >= 2) begin
+    // the outputs hold their reset values until the first edge after a reset of any length
+    if (reset_edge) begin
       if (i_tb_sel !== '0 || i_rep_shift !== 1'b0 || i_rep_update !== 1'b0 || i_seg_sel !== '0 ||
           i_seg_update !== 1'b0)
         error("select, shift or update not low in reset");
