@@ -34,8 +34,9 @@ that reset sets every control state of the hub. These are ``link_train``,
 ``seq_reset``, ``seq_wrap``, ``reset_hub0`` to ``reset_hub2``,
 ``reset_busy_hub1``, ``reset_busy_hub2``, ``apb_first_cycle``,
 ``shift_reset_hub0`` to ``shift_reset_hub2``, ``shift_first_cycle``,
-``shift_random_1`` to ``shift_random_3``, ``mem_reset_bist`` and
-``mem_first_cycle``. Note that the random start mode is marked as a trial in
+``shift_random_1`` to ``shift_random_3``, ``mem_reset_bist``,
+``mem_first_cycle``, ``mem_reset_awake_hub0`` to ``mem_reset_awake_hub2`` and
+``mem_reset_short_hub0`` to ``mem_reset_short_hub2``. Note that the random start mode is marked as a trial in
 the simulator's release and is not compared with a four-state run by the
 simulator itself (``tools/README.rst``). A test that fails from a random start
 and passes from unknown values points at a state that reset leaves alone and
@@ -873,6 +874,27 @@ signature, the shift count and STATUS after the abort are the model's.
    * - ``mem_first_cycle``
      - a reset with the wake request held through it, an APB read in the
        first cycle after it and the first packets during the new run
+   * - ``mem_reset_awake_hub0`` to ``mem_reset_awake_hub2``
+     - a reset at one clock edge of a hub whose wake is acknowledged, while
+       reads to it and through it are on the wires. Just after the reset
+       edge every output that reset drives low is low, and so are the
+       companion's outputs but ``o_dat_busy``, which is high. An APB read of
+       a repaired instance's ``RECORD`` in the first cycle after reset
+       returns the reset value. The run that the held wake request starts
+       must end with the model's live states, records and status, and the
+       wake acknowledge rises with memory ready. Memory ready may not come
+       before one cycle per march operation over the largest instance that
+       stays to the end of each pass, nor after the model's run bound. Reads
+       that were lost or answered NO_ROUTE are sent again once the links are
+       up, every hub answers PING, and the registers and ``SEQ_STATE`` of
+       every hub equal the model at the end. The error counters and link
+       interrupt of the reset hub are not predicted, because a neighbour can
+       still be sending when so short a reset ends. Hub 1 boots before the
+       reset with two march elements to save run time.
+   * - ``mem_reset_short_hub0`` to ``mem_reset_short_hub2``
+     - the same checks for a reset at one clock edge in the first pass of a
+       boot, before the wake is acknowledged, and then for resets of two and
+       three edges of the acknowledged hub in mid-traffic
    * - ``lbist_fields``
      - the companions' control registers through packets: reset values of
        every field, NO_POWER while the domain sleeps, legal and refused

@@ -3304,4 +3304,21 @@ module tb_chain;
 
   `include "tests_lbist_serve.svh"
 
+  // after every other process, so that those keep the seeds they had before these were added
+  initial begin
+    while (!mem_started) @(mem_started);
+    if (mem_selected.len() == 20 && mem_selected.substr(0, 18) == "mem_reset_awake_hub") begin
+      test_mem_reset_awake(mem_selected.substr(19, 19).atoi());
+      mem_finished = 1'b1;
+    end
+  end
+
+  initial begin
+    while (!mem_started) @(mem_started);
+    if (mem_selected.len() == 20 && mem_selected.substr(0, 18) == "mem_reset_short_hub") begin
+      test_mem_reset_short(mem_selected.substr(19, 19).atoi());
+      mem_finished = 1'b1;
+    end
+  end
+
 endmodule

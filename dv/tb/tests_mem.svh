@@ -944,6 +944,322 @@
     plan_hub2_spare();
   endtask
 
+  // resets of one hub with its domain awake, and a one-cycle reset inside a boot
+
+  localparam int unsigned AWAKE_RESET_OFFSET = 300;
+  localparam int unsigned AWAKE_RESENDS = 3;
+  localparam int unsigned MID_BOOT_CYCLES = 500;
+
+  // hub 1 gets a single stuck-at cell, so that each of its runs repairs one instance
+  function automatic void faults_reset(int unsigned h);
+    case (h)
+      0: faults_hub0_rows();
+      1: mem_add_stuck(1, 3, 77, 1, 4, 1'b1);
+      default: faults_hub2_spare();
+    endcase
+  endfunction
+
+  function automatic void plan_reset(int unsigned h);
+    case (h)
+      0: begin
+        expect_plan(0, 0, ST_REPAIRED, 64);
+        expect_plan(0, 1, ST_UNREPAIRABLE);
+      end
+      1: begin
+        for (int m = 0; m < HUB1_MEMS; m++) if (m != 3) expect_plan(1, m, ST_PASS);
+        expect_plan(1, 3, ST_REPAIRED, 77);
+      end
+      default: plan_hub2_spare();
+    endcase
+  endfunction
+
+  // an instance whose record holds a repair after the boot
+  function automatic int unsigned repaired_instance(int unsigned h);
+    return (h == 0) ? 0 : 3;
+  endfunction
+
+  function automatic int unsigned starts_into(int unsigned h);
+    case (h)
+      0: return mon_cmd.n_start;
+      1: return mon_dn0.n_start;
+      default: return mon_dn1.n_start;
+    endcase
+  endfunction
+
+  function automatic bit no_route_from(word_t got[$], word_t cmd[$], int unsigned dest,
+                                       int unsigned hub);
+    return got.size() == 1 && got[0][31:28] == cfg_hub_id[hub] &&
+        got[0][27:24] == RSP_NO_ROUTE && got[0][19:12] == hdr_seq(cmd[0]) &&
+        got[0][11:0] == dest - hub;
+  endfunction
+
+  // the pins just after a reset edge
+  function automatic void check_reset_outputs(int unsigned h, string what);
+    logic [1:0] wires;
+    logic [63:0] chain_in;
+    case (h)
+      0: wires = {up0_tx, dn0_tx};
+      1: wires = {up1_tx, dn1_tx};
+      default: wires = {up2_tx, dn2_tx};
+    endcase
+    if (wires !== 2'b00) fail($sformatf("hub %0d %s: send wires %b after the reset edge", h, what,
+                                        wires));
+    if ({any_tb_sel[h], tb_we[h], rep_shift[h], rep_update[h], any_seg_sel[h], seg_capture[h],
+         seg_shift[h], seg_update[h]} !== 8'h00)
+      fail($sformatf("hub %0d %s: a select, enable, shift, capture or update not low after the reset edge",
+                     h, what));
+    if ({mem_ready[h], wake_ack[h], irq[h], pready[h]} !== 4'b0000)
+      fail($sformatf("hub %0d %s: o_mem_ready %b o_wake_ack %b o_irq %b o_pready %b after the reset edge",
+                     h, what, mem_ready[h], wake_ack[h], irq[h], pready[h]));
+    if (h >= FIRST_LBIST_HUB) begin
+      chain_in = (h == 1) ? 64'(chain_si1) : 64'(chain_si2);
+      if ({lbist_test_mode[h], lbist_scan_en[h], lbist_clk_en[h], lbist_ctl_tdo[h],
+           lbist_dat_tdo[h]} !== 5'b00000 || chain_in !== '0 || lbist_dat_busy[h] !== 1'b1)
+        fail($sformatf("companion of hub %0d %s: an output not at its reset value after the reset edge",
+                       h, what));
+    end
+  endfunction
+
+  // hub h held low for exactly `edges` rising edges of its clock, an apb read in the first cycle
+  // after, and the run that the wake request, still high, starts
+  task automatic reset_for_edges(int unsigned h, int unsigned edges, string what);
+    logic [11:0] addr = 12'((REG_RECORD0 + repaired_instance(h)) << 2);
+    logic [31:0] data;
+    logic [31:0] expect_data;
+    logic [31:0] mask;
+    bit err;
+    bit expect_err;
+    int unsigned waits;
+    reset_hub_begin(h);
+    repeat (edges - 1) hub_edge(h);
+    fork
+      begin
+        hub_edge(h, 0.08);
+        check_reset_outputs(h, what);
+      end
+    join_none
+    reset_hub_end(h);
+
+    // a neighbour can still be sending when so short a reset ends, so the hub's own error
+    // counters and link interrupt are not predicted
+    model_counters_unknown(h);
+    mem_reset_view(h);
+    expect_err = model_apb_read(h, addr, expect_data, mask);
+    apb_xfer(h, 1'b0, addr, '0, data, err, waits, 1'b1);
+    if (err !== expect_err || ((data ^ expect_data) & mask) != 0 || $isunknown(data & mask) ||
+        waits != 1)
+      fail($sformatf("hub %0d %s: RECORD[%0d] in the first cycle after reset %08h err %0d waits %0d, expected %08h",
+                     h, what, repaired_instance(h), data, err, waits, expect_data));
+    power_rerun_start(h);
+    predict_boot_step(h);
+    model_step(STEP_STARTED, h);
+  endtask
+
+  // reset of an awake hub while reads to it and through it are on the wires; the reads that the
+  // reset cut or that met a link down are sent again once every link is up
+  task automatic reset_awake(int unsigned h, int unsigned edges, string what);
+    word_t cmd[NUM_HUBS][$];
+    bit pending[NUM_HUBS];
+    word_t got_words[$];
+    word_t expect_words[$];
+    int unsigned status;
+    int unsigned starts = starts_into(h);
+    int unsigned waited = 0;
+    int unsigned answered = 0;
+    int unsigned no_routes = 0;
+    int unsigned resent = 0;
+    bit got;
+    bit ok;
+    string reason;
+    if (mem_ready[h] !== 1'b1 || wake_ack[h] !== 1'b1)
+      fail($sformatf("hub %0d %s: o_mem_ready %b o_wake_ack %b before the reset", h, what,
+                     mem_ready[h], wake_ack[h]));
+
+    // farthest hub first, so that the first packet into hub h is for it or goes through it
+    for (int k = LAST_HUB; k >= 0; k--) begin
+      read_cmd(cmd[k], k, (k == h) ? REG_ID : REG_IRQ_ENABLE, 8'h70 + 8 * edges + k);
+      pending[k] = 1'b1;
+      send(cmd[k]);
+    end
+    while (starts_into(h) == starts && waited < 4000) begin
+      @(posedge clk_ref);
+      waited++;
+    end
+    if (waited >= 4000) fail($sformatf("hub %0d %s: no START toward the hub", h, what));
+    ref_cycles(AWAKE_RESET_OFFSET);
+    apb_check_read(h, REG_SEQ_STATUS, {"SEQ_STATUS before ", what});
+    reset_for_edges(h, edges, what);
+
+    for (int round = 0; round <= AWAKE_RESENDS; round++) begin
+      bit any = 1'b0;
+      for (int k = 0; k < NUM_HUBS; k++) any |= pending[k];
+      if (round > 0 && !any) break;
+      if (round > 0) begin
+        for (int k = LAST_HUB; k >= 0; k--) begin
+          if (pending[k]) begin
+            send(cmd[k]);
+            resent++;
+          end
+        end
+      end
+
+      // answers, NO_ROUTE from hub h or the hub before it while their link is down, or none
+      forever begin
+        bit matched = 1'b0;
+        any = 1'b0;
+        for (int k = 0; k < NUM_HUBS; k++) any |= pending[k];
+        if (!any) break;
+        pop_rsp(got_words, status, got, RSP_TIMEOUT);
+        if (!got) break;
+        if (status != ST_GOOD) begin
+          if (round > 0)
+            fail($sformatf("hub %0d %s: answer %s with status %0d after the links were up", h,
+                           what, show(got_words), status));
+          continue;
+        end
+        for (int k = 0; k < NUM_HUBS && !matched; k++) begin
+          busy_model(cmd[k], 1'b0, expect_words);
+          if (rsp_matches(expect_words, got_words, read_mask(cmd[k]), reason)) begin
+            matched = 1'b1;
+            if (round == 0) answered++;
+            pending[k] = 1'b0;
+          end else if (round == 0 && pending[k] && k >= h &&
+                       (no_route_from(got_words, cmd[k], k, h) ||
+                        (h > 0 && no_route_from(got_words, cmd[k], k, h - 1)))) begin
+            matched = 1'b1;
+            no_routes++;
+          end
+        end
+        if (!matched)
+          fail($sformatf("hub %0d %s: answer %s matches no read on the wires", h, what,
+                         show(got_words)));
+      end
+
+      if (round == 0) begin
+        for (int k = 0; k < h; k++) begin
+          if (pending[k])
+            fail($sformatf("hub %0d %s: read of hub %0d, which does not pass it, not answered", h,
+                           what, k));
+        end
+        wait_links_after_reset(h, ok);
+      end
+    end
+    for (int k = 0; k < NUM_HUBS; k++) begin
+      if (pending[k])
+        fail($sformatf("hub %0d %s: read %s never answered", h, what, show(cmd[k])));
+    end
+    note($sformatf("hub %0d %s: %0d of 3 reads answered across the reset, %0d NO_ROUTE, %0d sent again",
+                   h, what, answered, no_routes, resent));
+    for (int k = 0; k < NUM_HUBS; k++) expect_ping(k);
+  endtask
+
+  // one cycle per operation over the largest instance that stays to the end of each pass; an
+  // instance that fails for good may leave a pass early, so it does not count
+  function automatic longint unsigned finished_floor(int unsigned h);
+    longint unsigned first = 0;
+    longint unsigned rerun = 0;
+    longint unsigned cycles;
+    for (int m = 0; m < mem_count(h); m++) begin
+      if (first_state[h][m] != ST_UNREPAIRABLE && mem_words(h, m) > first) first = mem_words(h, m);
+      if (exp_state[h][m] == ST_REPAIRED && mem_words(h, m) > rerun) rerun = mem_words(h, m);
+    end
+    cycles = 2 * chain_length(h) + first * program_ops(h);
+    if (exp_rerun[h]) cycles += 2 * chain_length(h) + rerun * program_ops(h);
+    return cycles;
+  endfunction
+
+  // the run that the reset started: memory ready within the model's bounds, with the model's
+  // records and status, and the wake acknowledge high with it
+  task automatic reset_run_end(int unsigned h, string what);
+    bit ok;
+    longint unsigned cycles;
+    power_wait_ready(h, 3 * boot_bound(h), ok);
+    if (!ok) begin
+      fail($sformatf("hub %0d: no memory ready after %s", h, what));
+      return;
+    end
+    cycles = power_boot_cycles(h);
+    if (cycles < finished_floor(h) || cycles > run_bound(h))
+      fail($sformatf("hub %0d %s: memory ready %0d cycles after reset, model allows %0d to %0d", h,
+                     what, cycles, finished_floor(h), run_bound(h)));
+    check_completed(h, {"run after ", what});
+    if (mem_ready[h] !== 1'b1 || wake_ack[h] !== 1'b1)
+      fail($sformatf("hub %0d %s: o_mem_ready %b o_wake_ack %b after the run", h, what,
+                     mem_ready[h], wake_ack[h]));
+    plan_reset(h);
+  endtask
+
+  // hub 1 boots with two march elements to save run time; every run after its reset has March C-
+  task automatic short_boot_program(int unsigned h);
+    if (h == 1) apb_check_write(1, REG_MARCH_LEN, 32'd2, "MARCH_LEN for the boot before the resets");
+  endtask
+
+  // values that a hub reset clears, on every hub
+  task automatic reset_setup_writes();
+    for (int k = 0; k < NUM_HUBS; k++) begin
+      expect_write(k, REG_IRQ_ENABLE, 32'h0000_001b, "IRQ_ENABLE ");
+      expect_write(k, REG_MARCH_ELEM0 + 7, 32'h0000_0123, "MARCH_ELEM[7] ");
+    end
+  endtask
+
+  task automatic reset_final_checks(int unsigned h, string what);
+    for (int k = 0; k < NUM_HUBS; k++) begin
+      check_seq_state(k, what);
+      apb_check_read(k, REG_IRQ_ENABLE, {"IRQ_ENABLE ", what});
+      apb_check_read(k, REG_MARCH_ELEM0 + 7, {"MARCH_ELEM[7] ", what});
+      apb_check_read(k, REG_MARCH_LEN, {"MARCH_LEN ", what});
+      apb_check_read(k, REG_BOOT_CTRL, {"BOOT_CTRL ", what});
+    end
+    check_mem_registers(h, what);
+    check_irq(h);
+  endtask
+
+  // one-cycle reset of an acknowledged hub in mid-traffic
+  task automatic test_mem_reset_awake(int unsigned h);
+    mem_setup();
+    faults_reset(h);
+    short_boot_program(h);
+    mem_boot(h, "boot before the reset");
+    plan_reset(h);
+    reset_setup_writes();
+    reset_awake(h, 1, "one-cycle reset with the wake acknowledged");
+    reset_run_end(h, "one-cycle reset with the wake acknowledged");
+    reset_final_checks(h, "after the one-cycle reset");
+  endtask
+
+  // one-cycle reset inside the boot, then resets of two and three cycles once acknowledged
+  task automatic test_mem_reset_short(int unsigned h);
+    bit ok;
+    mem_setup();
+    faults_reset(h);
+    short_boot_program(h);
+
+    predict_boot_step(h);
+    model_step(STEP_STARTED, h);
+    power_wake(h, 1'b1);
+    power_wait_phase(h, PHASE_FIRST, 3 * boot_bound(h), ok);
+    if (!ok) begin
+      fail($sformatf("hub %0d: first pass of the boot never reached", h));
+      return;
+    end
+    power_cycles(h, MID_BOOT_CYCLES);
+    if (wake_ack[h] !== 1'b0 || mem_ready[h] !== 1'b0)
+      fail($sformatf("hub %0d: o_wake_ack %b o_mem_ready %b in the first pass", h, wake_ack[h],
+                     mem_ready[h]));
+    reset_for_edges(h, 1, "one-cycle reset inside the boot");
+    reset_run_end(h, "one-cycle reset inside the boot");
+    wait_links_after_reset(h, ok);
+    for (int k = 0; k < NUM_HUBS; k++) expect_ping(k);
+
+    for (int edges = 2; edges <= 3; edges++) begin
+      string what = $sformatf("%0d-cycle reset with the wake acknowledged", edges);
+      reset_setup_writes();
+      reset_awake(h, edges, what);
+      reset_run_end(h, what);
+    end
+    reset_final_checks(h, "after the short resets");
+  endtask
+
   // DR1: repairs from an earlier run or from power-up must not hide the faults
   task automatic test_mem_repair_again();
     bit ok;
@@ -1521,6 +1837,12 @@
       "mem_record_write",
       "mem_reset_bist",
       "mem_first_cycle",
+      "mem_reset_awake_hub0",
+      "mem_reset_awake_hub1",
+      "mem_reset_awake_hub2",
+      "mem_reset_short_hub0",
+      "mem_reset_short_hub1",
+      "mem_reset_short_hub2",
       "mem_repair_again",
       "mem_reload_after_off",
       "mem_reload_expiry",
