@@ -261,11 +261,14 @@ package sbr_model_pkg;
   function automatic void model_count(int unsigned hub, int unsigned port, int unsigned which);
     if (hw_counter[hub][port][which] < 255) hw_counter[hub][port][which]++;
     reg_irq_status[hub][IRQ_LINK] = 1'b1;
+    irq_unknown[hub][IRQ_LINK] = 1'b0;
   endfunction
 
+  // the open simulator assigns the x a value of its own, so the bit is also marked unknown
   function automatic void model_counters_unknown(int unsigned hub);
     hw_counters_known[hub] = 1'b0;
     reg_irq_status[hub][IRQ_LINK] = 1'bx;
+    irq_unknown[hub][IRQ_LINK] = 1'b1;
   endfunction
 
   function automatic logic [31:0] id_value(int unsigned hub);
