@@ -202,7 +202,6 @@ Flip-flops by unit in the default build (`make synth`):
 
 | issue | reason |
 | --- | --- |
-| `chain_mem_reset_awake_hub0` to `chain_mem_reset_awake_hub2`, and the same tests from unknown values, fail and are listed in `dv/tests/known_failures.list` | a reset at one clock edge of a hub whose wake is acknowledged makes the sequencer assertion `assert_ack_fall` fail at the next edge, while every check of the tests passes; resets of two and three edges and a one-cycle reset inside a boot (`chain_mem_reset_short_hub0` to `_hub2`) pass |
 | the Murphi credit model uses a two-flit buffer, and the formal credit proof assumes that a marker id is not reused while its marker or RACK is in flight and lets its wires lose symbols but never forge one | the search at depth 4 did not finish (`doc/protocol_models.rst`); the assumption and the wire model are given in `doc/formal.rst` |
 | `make synth` leaves every path from `i_rst_n` untimed, including the gating of valid, ready and the RAM enables by the reset | the reset net is unbuffered before placement (`syn/sbr_top_synth.sdc`); `make pnr` times these paths with the reset input delay, and they meet at both corners |
 | under `make test` the chain tests run in the second simulator only | the time of the CI run; `make coverage`, and so `make test-coverage` in `.ci/run`, runs every chain test in the open simulator from a random start (see `doc/verification.rst`) |
