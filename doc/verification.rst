@@ -276,7 +276,12 @@ Testbenches
        without capture in both banks, stops before, during and at the end of
        the shift, back-to-back commits with command and response traffic on
        the other bank, resets in mid-shift and a start in the first cycle
-       after reset.
+       after reset. ``unit_shift_reset_short`` and ``sva_shift_reset_short``
+       cut a 4,096-bit commit at shift 0, 700 and 4,095 with resets of 1, 2
+       and 3 cycles. The segment must hold the bits of the shifts before the
+       reset, with or without the shift pending at the first reset edge, and
+       must not be updated. A commit of the other bank and a staging write of
+       the cut bank start in the first cycle after each reset.
    * - ``tb_bist``
      - ``sbr_bist``
      - SRAM models behind the test bus contract with stuck-at, transition and

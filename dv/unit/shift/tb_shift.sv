@@ -616,11 +616,13 @@ module tb_shift
       if (seg_updates[s] != updates[s]) fail("update after a stop while idle");
   endtask
 
-  // a commit cut by a reset in one of its shift cycles; the segment and the
-  // bank are left as the reset finds them, and the task returns in reset
+  // a commit cut by a reset in one of its shift cycles; the task returns in
+  // reset, with the bank left unknown
   task automatic reset_during_commit(bit bank, int unsigned seg, int unsigned length,
-                                     int unsigned shifts);
+                                     int unsigned shifts, int unsigned cycles = 3);
     commit_t c;
+    commit_t before_edge;
+    commit_t at_edge;
     if (!ref_bank_known[bank]) load_bank(bank);
     c.bank = bank;
     c.seg = seg;
@@ -631,7 +633,24 @@ module tb_shift
     drive_start(c);
     while (!(seg_shift && mon_shifts == shifts)) @(negedge clk);
     rst_n <= 1'b0;
-    repeat (3) @(negedge clk);
+    repeat (cycles) @(negedge clk);
+
+    // the shift pending at the first reset edge may or may not reach the segment
+    before_edge = c;
+    before_edge.length = shifts;
+    predict(before_edge);
+    at_edge = c;
+    at_edge.length = shifts + 1;
+    predict(at_edge);
+    if (seg_data[seg] !== before_edge.shifted && seg_data[seg] !== at_edge.shifted)
+      fail($sformatf(
+           "segment %0d after a reset at shift %0d of %0d differs from both predictions",
+           seg,
+           shifts,
+           length
+           ));
+    if (seg_updates[seg] != ref_updates[seg] || seg_update_reg[seg] !== ref_update[seg])
+      fail($sformatf("segment %0d updated by a commit cut by reset", seg));
     ref_seg[seg] = seg_data[seg];
     ref_bank_known[bank] = 0;
   endtask
@@ -725,6 +744,48 @@ module tb_shift
     end
   endtask
 
+  // resets of 1, 2 and 3 cycles in mid-shift; in the first cycle after each,
+  // a commit starts on the other bank and a spare word of the cut bank is written
+  task automatic test_reset_short();
+    int unsigned points  [3] = '{0, 700, 4095};
+    int unsigned run = 0;
+    for (int cycles = 1; cycles <= 3; cycles++) begin
+      for (int p = 0; p < 3; p++) begin
+        bit bank;
+        int unsigned seg;
+        int unsigned spare;
+        bank  = 1'(run % 2);
+        seg   = 10 + run;
+        spare = SPARE_BASE + run;
+        if (!ref_bank_known[!bank]) load_bank(!bank);
+        reset_during_commit(bank, seg, 4096, points[p], cycles);
+        rst_n <= 1'b1;
+        fork
+          commit(!bank, seg, 200 + run, 1'(run % 2), STOP_NONE, 0);
+          begin
+            cmd_req <= 1'b1;
+            cmd_we <= 1'b1;
+            cmd_bank <= bank;
+            cmd_addr <= STAGE_ADDR_W'(spare);
+            cmd_wdata <= $urandom;
+            @(negedge clk);
+            cmd_req <= 1'b0;
+            cmd_we <= 1'b0;
+            resp_req <= 1'b1;
+            resp_bank <= bank;
+            resp_addr <= STAGE_ADDR_W'(spare);
+            @(negedge clk);
+            resp_req <= 1'b0;
+          end
+        join
+        check_bank(!bank);
+        commit(bank, seg, 65 + run, 1'(p % 2));
+        check_bank(bank);
+        run++;
+      end
+    end
+  endtask
+
   task automatic test_random();
     for (int i = 0; i < 60; i++) begin
       bit bank;
@@ -768,6 +829,7 @@ module tb_shift
     else if (test_name == "unit_shift_stop") test_stop();
     else if (test_name == "unit_shift_back_to_back") test_back_to_back();
     else if (test_name == "unit_shift_reset") test_reset();
+    else if (test_name == "unit_shift_reset_short") test_reset_short();
     else if (test_name == "unit_shift_random") test_random();
     else fail($sformatf("unknown test %s", test_name));
 
