@@ -291,6 +291,9 @@ Testbenches
        programs, instances of different sizes, drops in mid-element, stops,
        resets in mid-pass. One build at ``ADDR_W`` = 9 keeps the default
        instance size and is marched over its first and last word.
+       ``unit_bist_reset_short`` resets the engine for 1, 2 and 3 cycles in
+       mid-element and just after a fail report, and starts a whole March C-
+       pass in the first cycle after each reset.
    * - ``tb_memctl``
      - ``sbr_repair`` and ``sbr_seq``
      - A march stand-in that reports chosen fails, a repair chain model that

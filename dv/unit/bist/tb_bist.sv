@@ -132,6 +132,7 @@ module tb_bist;
       end
       "unit_bist_stop": u_env8.test_stop();
       "unit_bist_reset": u_env4.test_reset();
+      "unit_bist_reset_short": u_env4.test_reset_short();
       "unit_bist_random": begin
         u_env4.test_random(20);
         u_env2.test_random(20);

@@ -318,13 +318,15 @@ module tb_bist_env
   end
 
   // pass control
-  task automatic reset_unit(int unsigned cycles);
+  // with hold the task returns in the last reset cycle, so that start_pass with
+  // at_reset_end can end the reset
+  task automatic reset_unit(int unsigned cycles, bit hold = 1'b0);
     @(posedge i_clk);
     rst_n <= 1'b0;
     start <= 1'b0;
     stop  <= 1'b0;
     repeat (cycles) @(posedge i_clk);
-    rst_n <= 1'b1;
+    if (!hold) rst_n <= 1'b1;
   endtask
 
   task automatic clear_drops();
@@ -627,6 +629,34 @@ module tb_bist_env
       wait_done(cycles);
       check_complete();
       monitor_on = 1'b0;
+    end
+  endtask
+
+  // resets of 1, 2 and 3 cycles in mid-element and right after a fail report,
+  // each followed by a whole pass started in the first cycle after it
+  task automatic test_reset_short();
+    int unsigned cycles;
+    logic [NUM_MEMS-1:0] all = '1;
+    clear_faults();
+    for (int i = 0; i < NUM_MEMS; i++) repeat (2) random_fault(i);
+    reset_unit(2);
+    for (int length = 1; length <= 3; length++) begin
+      for (int point = 0; point < 2; point++) begin
+        start_pass(all, MARCH_C_MINUS_LEN, MARCH_C_MINUS, 1'b1, 1'(point));
+        if (point == 0) begin
+          repeat (MEM_WORDS[0] * 3 + 5 * length) @(posedge i_clk);
+        end else begin
+          while (fail !== 1'b1) @(posedge i_clk);
+        end
+        if (!busy) error("pass not running at the reset");
+        reset_unit(length, 1'b1);
+        start_pass(all, MARCH_C_MINUS_LEN, MARCH_C_MINUS, 1'b1, 1'b0, 1'b1);
+        wait_done(cycles);
+        check_complete();
+        monitor_on = 1'b0;
+        $display("%s: %0d-cycle reset %s, then a whole pass of %0d cycles", NAME, length,
+                 point == 0 ? "in mid-element" : "after a fail", cycles);
+      end
     end
   endtask
 
