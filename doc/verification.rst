@@ -305,6 +305,12 @@ Testbenches
        sequencer state, the start bit, resets in mid-run. Sweeps place the
        watchdog expiry and the power-off request a few cycles around the end
        of a failing repair chain and around the record write.
+       ``unit_memctl_reset_short`` and ``sva_memctl_reset_short`` reset both
+       units for 1, 2 and 3 cycles with the wake acknowledged and memory
+       ready high, in the first pass and in a repair chain shift, while the
+       wake request and the supply stay high. The status and every live
+       state must read their reset values in the first cycle after reset,
+       and a whole BIST boot must follow.
    * - ``tb_regs``
      - ``sbr_regs``
      - Reset values and refusal rules of the register map, a packet access

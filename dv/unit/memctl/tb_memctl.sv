@@ -684,10 +684,10 @@ module tb_memctl
     end
   endtask
 
-  task automatic reset_hub();
+  task automatic reset_hub(int unsigned cycles = 3);
     @(negedge clk);
     rst_n = 1'b0;
-    repeat (3) begin
+    repeat (cycles) begin
       @(posedge clk);
       #1;
       if (mem_ready || wake_ack || rep_shift || rep_update || bist_start || chain_start || seq_stop
@@ -699,6 +699,16 @@ module tb_memctl
     rst_n = 1'b1;
     #1;
     if (status != '0) fail("status not zero after reset");
+    for (int i = 0; i < int'(NUM_MEMS); i++) begin
+      if (live_state[i] != MEM_NOT_RUN || live_row[i] != '0 || live_timeout[i])
+        fail($sformatf(
+             "live %0d is state %0d row %0d timeout %0d after reset",
+             i,
+             live_state[i],
+             live_row[i],
+             live_timeout[i]
+             ));
+    end
   endtask
 
   // tests
@@ -958,6 +968,42 @@ module tb_memctl
     end
   endtask
 
+  // resets of 1, 2 and 3 cycles with the wake acknowledged and memory ready, in
+  // the first pass and in a repair chain shift; the request and the supply stay
+  // high, so a new BIST boot must follow each reset
+  task automatic test_reset_short();
+    for (int cycles = 1; cycles <= 3; cycles++) begin
+      for (int point = 0; point < 3; point++) begin
+        bit reached;
+        random_faults(1);
+        fault_count[0] = 1;
+        randomize_chain();
+        if (point == 0) begin
+          boot(0, -1);
+          if (!mem_ready || !wake_ack) fail("not ready before the reset");
+        end else begin
+          boot_reload = 1'b0;
+          break_op = -1;
+          clear_counts();
+          wake();
+          wait_state(point == 1 ? SEQ_FIRST_PASS : SEQ_REPAIR_CHAIN, reached);
+          if (!reached) fail($sformatf("point %0d not reached", point));
+          if (point == 1) begin
+            repeat (5 + $urandom_range(40)) @(posedge clk);
+            if (!bist_busy) fail("march not running at the reset");
+          end else begin
+            while (!rep_shift) @(posedge clk);
+            repeat (3) @(posedge clk);
+            if (!rep_shift) fail("repair chain not shifting at the reset");
+          end
+        end
+        reset_hub(cycles);
+        boot(0, -1);
+        power_off($urandom_range(1));
+      end
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -990,6 +1036,7 @@ module tb_memctl
         test_power_at_phase_end();
       end
       "unit_memctl_reset": test_reset(6);
+      "unit_memctl_reset_short": test_reset_short();
       "unit_memctl_all": begin
         test_boot(4);
         test_chain(3);
