@@ -269,6 +269,14 @@ Testbenches
        order of the commit checks and with retries across the busy bit, a bit
        that rises under a running commit or changes in every cycle, and a
        stand-in segment controller that holds its bit high after each update.
+       ``unit_engine_reset_short`` resets the units for 1, 2 and 3 cycles
+       while a register write is decoded, a PING answer is held by the link
+       after its first word, a good load is copied into its chunk, a commit
+       shifts and an APB read completes in its access phase. In the first
+       cycle after each reset a packet and an APB transfer start, the
+       sequence state is 0 with no replay, and the cut write, load and
+       commit leave no trace. ``sva_engine_reset_short`` runs it with the
+       checkers bound in.
    * - ``tb_shift``
      - ``sbr_stage`` and ``sbr_iae_shift``
      - Own segment models and an independent model of the bank bits. Commit

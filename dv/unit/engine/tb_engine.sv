@@ -1565,17 +1565,20 @@ module tb_engine
 
   // directed cases
 
-  // a packet and an apb transfer both start in the first cycle after reset
-  task automatic test_first_cycle();
+  // a packet and an apb transfer both start in the first cycle after a reset of
+  // the given length
+  task automatic test_first_cycle(int unsigned cycles = 3);
     logic [31:0] rdata;
     bit err;
     reset_begin();
-    repeat (2) @(posedge clk);
+    repeat (cycles - 1) @(posedge clk);
     queue_packet(make_cmd(OP_REG_READ, 0, 0, {2'b00, REG_ID}));
     @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     if (!cmd_valid) fail("first-cycle packet is not presented");
+    if (seq_expected !== '0 || seq_replay_valid !== 1'b0)
+      fail($sformatf("sequence %0d replay %0b after reset", seq_expected, seq_replay_valid));
     apb_setup(0, REG_PARAM, 0);
     @(posedge clk);
     apb_finish(rdata, err);
@@ -1858,9 +1861,11 @@ module tb_engine
   endtask
 
   // a read granted just before a reset completes at the first reset edge, and
-  // PREADY is low from that edge on
-  task automatic test_apb_reset();
+  // PREADY is low from that edge on; with first_access the next transfer is
+  // set up in the first cycle after reset
+  task automatic test_apb_reset(int unsigned cycles = 5, bit first_access = 0);
     logic [31:0] rdata;
+    bit err;
     int unsigned late = 0;
     fork
       apb_read_reg(REG_MARCH_LEN, rdata);
@@ -1871,13 +1876,20 @@ module tb_engine
       end
     join
     if (rst_n || apb_waits != 1) fail("apb read did not complete at the reset edge");
-    repeat (4) begin
+    repeat (cycles - 1) begin
       @(posedge clk);
       if (pready !== 1'b0) late++;
     end
     if (late != 0) fail("PREADY high in reset");
     @(negedge clk);
     rst_n = 1'b1;
+    if (!first_access) return;
+    apb_setup(0, REG_MARCH_LEN, 0);
+    @(posedge clk);
+    if (pready !== 1'b0) fail("PREADY high in the first cycle after reset");
+    apb_finish(rdata, err);
+    if (rdata !== 32'(MARCH_C_MINUS_LEN) || err)
+      fail($sformatf("first-cycle apb read of MARCH_LEN gave %08h error %0b", rdata, err));
   endtask
 
   // shift commands
@@ -2569,6 +2581,62 @@ module tb_engine
     if (rdata !== 32'h5) fail("a bad packet wrote IRQ_ENABLE");
   endtask
 
+  // resets of 1, 2 and 3 cycles while a command is decoded, a response is
+  // sent, a load is copied into its chunk, a commit shifts and an apb read
+  // completes, each with accesses in the first cycle after it
+  task automatic test_reset_short();
+    int unsigned n;
+    pwr_good <= 1'b1;
+    for (int cycles = 1; cycles <= 3; cycles++) begin
+      // a register write cut after its header
+      reg_write(REG_MARCH_LEN, 32'h3);
+      @(posedge clk iff (cmd_valid && cmd_ready && cmd_flit.kind == KIND_HEAD));
+      test_first_cycle(cycles);
+      if (march_len !== 4'(MARCH_C_MINUS_LEN)) fail("register write cut by reset took effect");
+
+      // a ping answer held by the link after its first payload word
+      rsp_ready_pct = 25;
+      cmd(OP_PING, 0, 8'($urandom), 12'h0);
+      n = 0;
+      while (!(in_response && got.body >= 1) && n++ < 2000) @(posedge clk);
+      if (!in_response) fail("no response under way at the reset");
+      rsp_ready_pct = 100;
+      test_first_cycle(cycles);
+
+      // a good load whose landing slot is still being copied
+      load_chunks(0, 1);
+      shift_load(0, 1);
+      @(posedge clk iff (cmd_valid && cmd_ready && cmd_flit.kind == KIND_END_GOOD));
+      repeat (2) @(posedge clk);
+      test_first_cycle(cycles);
+      shift_commit(0, 0, 8);
+      drain();
+      expect_last(RSP_NOT_READY);
+
+      // a commit in mid-shift
+      load_chunks(1, 2);
+      shift_commit(1, 5, 500);
+      drain();
+      expect_last(RSP_OK);
+      n = 0;
+      while (!seg_shift && n++ < 2000) @(posedge clk);
+      repeat (50 * cycles) @(posedge clk);
+      if (!commit_busy || !seg_shift) fail("commit not shifting at the reset");
+      test_first_cycle(cycles);
+      if (commit_busy) fail("commit engine busy after reset");
+      shift_commit(1, 5, 40);
+      drain();
+      expect_last(RSP_NOT_READY);
+
+      // an apb read in its access phase
+      test_apb_reset(cycles, 1);
+      drain();
+    end
+    if (pkt_acc_q.size() != 0) fail($sformatf("%0d register accesses left over", pkt_acc_q.size()));
+    if (apb_pred_q.size() != 0) fail("apb predictions left over");
+    if (cmd_q.size() != 0) fail($sformatf("%0d commands without a response", cmd_q.size()));
+  endtask
+
   int unsigned sent = 0;
 
   task automatic test_random();
@@ -2618,6 +2686,7 @@ module tb_engine
 
   initial begin
     int unsigned seed;
+    string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
     void'($urandom(seed));
@@ -2654,68 +2723,78 @@ module tb_engine
     record_row_in = '0;
     engine_reset();
 
-    progress("first cycle");
-    test_first_cycle();
-    progress("collisions");
-    test_collisions();
-    progress("ping and apb");
-    test_ping_apb();
-    progress("retry");
-    test_retry();
-    progress("rejects");
-    test_rejects();
-    progress("irq w1c");
-    test_irq_w1c();
-    progress("counter clear");
-    test_counter_clear();
-    progress("record load");
-    test_record_load();
-    progress("apb and reset");
-    test_apb_reset();
-    progress("wrap and reset");
-    test_wrap_and_reset();
+    if ($value$plusargs("test=%s", test_name) && test_name == "unit_engine_reset_short") begin
+      progress("short resets");
+      test_reset_short();
+      $display("responses %0d, dropped %0d, apb grants %0d", responses, dropped, apb_grants);
+      $display("PASS %s", test_name);
+      reported = 1;
+      $finish;
+    end else begin
+      progress("first cycle");
+      test_first_cycle();
+      progress("collisions");
+      test_collisions();
+      progress("ping and apb");
+      test_ping_apb();
+      progress("retry");
+      test_retry();
+      progress("rejects");
+      test_rejects();
+      progress("irq w1c");
+      test_irq_w1c();
+      progress("counter clear");
+      test_counter_clear();
+      progress("record load");
+      test_record_load();
+      progress("apb and reset");
+      test_apb_reset();
+      progress("wrap and reset");
+      test_wrap_and_reset();
 
-    progress("first cycle");
-    test_first_cycle();
+      progress("first cycle");
+      test_first_cycle();
 
-    progress("shift codes");
-    test_shift_codes();
-    progress("shift resets");
-    test_shift_reset();
-    progress("shift first cycle");
-    test_shift_first_cycle();
-    progress("shift corners");
-    test_shift_corners();
-    progress("bad packets");
-    test_bad_packets();
-    progress("segment busy");
-    test_segment_busy();
-    progress("segment busy window");
-    test_segment_busy_window();
+      progress("shift codes");
+      test_shift_codes();
+      progress("shift resets");
+      test_shift_reset();
+      progress("shift first cycle");
+      test_shift_first_cycle();
+      progress("shift corners");
+      test_shift_corners();
+      progress("bad packets");
+      test_bad_packets();
+      progress("segment busy");
+      test_segment_busy();
+      progress("segment busy window");
+      test_segment_busy_window();
 
-    progress("random");
-    test_random();
+      progress("random");
+      test_random();
 
-    if (pkt_acc_q.size() != 0) fail($sformatf("%0d register accesses left over", pkt_acc_q.size()));
-    if (apb_pred_q.size() != 0) fail("apb predictions left over");
-    if (cmd_q.size() != 0) fail($sformatf("%0d commands without a response", cmd_q.size()));
-    if (seq_expected !== e_expected || seq_replay_valid !== e_replay_valid)
-      fail("sequence state differs from the model");
-    if (collisions < 10) fail($sformatf("only %0d apb collisions", collisions));
-    if (w1c_event_hits == 0) fail("no w1c met an event");
-    if (commits_ok < 10 || busy_answers < 10)
-      fail($sformatf("only %0d accepted commits and %0d BUSY answers", commits_ok, busy_answers));
+      if (pkt_acc_q.size() != 0)
+        fail($sformatf("%0d register accesses left over", pkt_acc_q.size()));
+      if (apb_pred_q.size() != 0) fail("apb predictions left over");
+      if (cmd_q.size() != 0) fail($sformatf("%0d commands without a response", cmd_q.size()));
+      if (seq_expected !== e_expected || seq_replay_valid !== e_replay_valid)
+        fail("sequence state differs from the model");
+      if (collisions < 10) fail($sformatf("only %0d apb collisions", collisions));
+      if (w1c_event_hits == 0) fail("no w1c met an event");
+      if (commits_ok < 10 || busy_answers < 10)
+        fail($sformatf("only %0d accepted commits and %0d BUSY answers", commits_ok, busy_answers));
 
-    $display("responses %0d, dropped %0d, apb grants %0d, collisions %0d, w1c hits %0d", responses,
-             dropped, apb_grants, collisions, w1c_event_hits);
-    $display("commits %0d, aborted %0d, segment updates checked %0d, BUSY answers %0d", commits_ok,
-             aborts, updates_checked, busy_answers);
-    $display("BUSY answers for a busy segment %0d", segment_busy_answers);
-    for (int i = 0; i < 16; i++)
-    if (code_count[i] != 0) $display("  code %0d: %0d", i, code_count[i]);
-    $display("PASS tb_engine");
-    reported = 1;
-    $finish;
+      $display("responses %0d, dropped %0d, apb grants %0d, collisions %0d, w1c hits %0d",
+               responses, dropped, apb_grants, collisions, w1c_event_hits);
+      $display("commits %0d, aborted %0d, segment updates checked %0d, BUSY answers %0d",
+               commits_ok, aborts, updates_checked, busy_answers);
+      $display("BUSY answers for a busy segment %0d", segment_busy_answers);
+      for (int i = 0; i < 16; i++)
+      if (code_count[i] != 0) $display("  code %0d: %0d", i, code_count[i]);
+      $display("PASS tb_engine");
+      reported = 1;
+      $finish;
+    end
   end
 
 endmodule
