@@ -276,7 +276,9 @@ Testbenches
        cycle after each reset a packet and an APB transfer start, the
        sequence state is 0 with no replay, and the cut write, load and
        commit leave no trace. ``sva_engine_reset_short`` runs it with the
-       checkers bound in.
+       checkers bound in. ``unit_engine_reset_edge_1`` and ``_4``, and
+       ``sva_engine_reset_edge_1`` and ``_4`` with the checkers, run the same
+       test with resets of one or of four cycles driven at the clock edge.
    * - ``tb_shift``
      - ``sbr_stage`` and ``sbr_iae_shift``
      - Own segment models and an independent model of the bank bits. Commit

@@ -16,9 +16,16 @@ module tb_engine
   localparam int unsigned RES_BAD_ADDR = 1;
   localparam int unsigned RES_REFUSED = 2;
 
+  localparam time HALF_PERIOD = 5;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  always #5 clk = !clk;
+  always #HALF_PERIOD clk = !clk;
+
+  // reset options
+  int unsigned shortest_reset = 1;
+  int unsigned longest_reset = 3;
+  bit reset_at_edge = 0;
 
   // command stream
   flit_t cmd_flit;
@@ -1547,10 +1554,25 @@ module tb_engine
     return c;
   endfunction
 
-  // reset changes at a falling edge, away from the driver and the models
+  // rst_n changes at the next falling edge, away from the driver and the
+  // models, or with reset_at_edge by a nonblocking assignment at the rising
+  // edge before it, as from a reset synchronizer. The units sample the same
+  // values either way, and the task returns at the falling edge.
+  task automatic reset_change(logic value);
+    if (reset_at_edge) begin
+      if (!clk) @(posedge clk);
+      else if ($time % (2 * HALF_PERIOD) != HALF_PERIOD)
+        fail("reset change asked for after a rising edge");
+      rst_n <= value;
+      @(negedge clk);
+    end else begin
+      @(negedge clk);
+      rst_n = value;
+    end
+  endtask
+
   task automatic reset_begin();
-    @(negedge clk);
-    rst_n = 1'b0;
+    reset_change(1'b0);
     resets++;
     tx_q.delete();
     engine_reset();
@@ -1559,8 +1581,7 @@ module tb_engine
   task automatic reset_hub(int unsigned cycles = 3);
     reset_begin();
     repeat (cycles) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_change(1'b1);
   endtask
 
   // directed cases
@@ -1574,8 +1595,7 @@ module tb_engine
     repeat (cycles - 1) @(posedge clk);
     queue_packet(make_cmd(OP_REG_READ, 0, 0, {2'b00, REG_ID}));
     @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_change(1'b1);
     if (!cmd_valid) fail("first-cycle packet is not presented");
     if (seq_expected !== '0 || seq_replay_valid !== 1'b0)
       fail($sformatf("sequence %0d replay %0b after reset", seq_expected, seq_replay_valid));
@@ -1881,8 +1901,7 @@ module tb_engine
       if (pready !== 1'b0) late++;
     end
     if (late != 0) fail("PREADY high in reset");
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_change(1'b1);
     if (!first_access) return;
     apb_setup(0, REG_MARCH_LEN, 0);
     @(posedge clk);
@@ -2179,8 +2198,7 @@ module tb_engine
     queue_packet(c);
     queue_packet(make_cmd(OP_SHIFT_READ, 0, 0, chunk_arg(1, 0)));
     @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_change(1'b1);
     if (!cmd_valid) fail("first-cycle shift packet is not presented");
     drain();
     expect_last(RSP_NOT_READY);
@@ -2581,13 +2599,14 @@ module tb_engine
     if (rdata !== 32'h5) fail("a bad packet wrote IRQ_ENABLE");
   endtask
 
-  // resets of 1, 2 and 3 cycles while a command is decoded, a response is
-  // sent, a load is copied into its chunk, a commit shifts and an apb read
-  // completes, each with accesses in the first cycle after it
+  // resets of 1, 2 and 3 cycles, or of +reset_cycles alone, while a command is
+  // decoded, a response is sent, a load is copied into its chunk, a commit
+  // shifts and an apb read completes, each with accesses in the first cycle
+  // after it
   task automatic test_reset_short();
     int unsigned n;
     pwr_good <= 1'b1;
-    for (int cycles = 1; cycles <= 3; cycles++) begin
+    for (int cycles = shortest_reset; cycles <= longest_reset; cycles++) begin
       // a register write cut after its header
       reg_write(REG_MARCH_LEN, 32'h3);
       @(posedge clk iff (cmd_valid && cmd_ready && cmd_flit.kind == KIND_HEAD));
@@ -2689,6 +2708,8 @@ module tb_engine
     string test_name;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
+    reset_at_edge = $test$plusargs("reset_at_edge");
+    if ($value$plusargs("reset_cycles=%d", shortest_reset)) longest_reset = shortest_reset;
     void'($urandom(seed));
     cmd_flit = '0;
     cmd_valid = 0;
