@@ -292,6 +292,9 @@ Testbenches
        reset, with or without the shift pending at the first reset edge, and
        must not be updated. A commit of the other bank and a staging write of
        the cut bank start in the first cycle after each reset.
+       ``unit_shift_reset_edge_1`` and ``_4`` and their ``sva_shift_*``
+       counterparts run the test with resets of one or of four cycles driven
+       at the clock edge, at the same shifts.
    * - ``tb_bist``
      - ``sbr_bist``
      - SRAM models behind the test bus contract with stuck-at, transition and

@@ -34,6 +34,11 @@ module tb_shift
   logic rst_n = 1'b0;
   always #5 clk = !clk;
 
+  // reset options
+  int unsigned shortest_reset = 1;
+  int unsigned longest_reset = 3;
+  bit reset_at_edge = 0;
+
   // staging ports
   logic cmd_req = 1'b0;
   logic cmd_we = 1'b0;
@@ -616,8 +621,10 @@ module tb_shift
       if (seg_updates[s] != updates[s]) fail("update after a stop while idle");
   endtask
 
-  // a commit cut by a reset in one of its shift cycles; the task returns in
-  // reset, with the bank left unknown
+  // a commit cut by a reset in one of its shift cycles; the task returns in the
+  // first cycle after reset, with the bank left unknown. rst_n changes at a
+  // falling edge, or with reset_at_edge by a nonblocking assignment at the
+  // rising edge before it, as from a reset synchronizer.
   task automatic reset_during_commit(bit bank, int unsigned seg, int unsigned length,
                                      int unsigned shifts, int unsigned cycles = 3);
     commit_t c;
@@ -631,9 +638,24 @@ module tb_shift
     c.stop_mode = STOP_NONE;
     predict(c);
     drive_start(c);
-    while (!(seg_shift && mon_shifts == shifts)) @(negedge clk);
-    rst_n <= 1'b0;
-    repeat (cycles) @(negedge clk);
+    if (reset_at_edge) begin
+      // the reset must go out one edge earlier, so the wait is for the select
+      // cycle or the shift before the chosen one
+      if (shifts == 0) while (!(seg_sel != '0 && mon_sel_cycles == 0)) @(negedge clk);
+      else while (!(seg_shift && mon_shifts == shifts - 1)) @(negedge clk);
+      @(posedge clk);
+      rst_n <= 1'b0;
+      @(negedge clk);
+      if (!(seg_shift && mon_shifts == shifts))
+        fail($sformatf("reset at the edge missed shift %0d", shifts));
+    end else begin
+      while (!(seg_shift && mon_shifts == shifts)) @(negedge clk);
+      rst_n <= 1'b0;
+    end
+    repeat (cycles - 1) @(negedge clk);
+    @(posedge clk);
+    if (reset_at_edge) rst_n <= 1'b1;
+    @(negedge clk);
 
     // the shift pending at the first reset edge may or may not reach the segment
     before_edge = c;
@@ -653,6 +675,7 @@ module tb_shift
       fail($sformatf("segment %0d updated by a commit cut by reset", seg));
     ref_seg[seg] = seg_data[seg];
     ref_bank_known[bank] = 0;
+    if (!reset_at_edge) rst_n <= 1'b1;
   endtask
 
   // tests
@@ -736,7 +759,6 @@ module tb_shift
       if (!ref_bank_known[!bank]) load_bank(!bank);
       reset_during_commit(bank, 4 + p, 4096, points[p]);
       // the other bank is started in the first cycle after reset
-      rst_n <= 1'b1;
       commit(!bank, 4 + p, 300 + p, 1'(p % 2), STOP_NONE, 0);
       check_bank(!bank);
       commit(bank, 4 + p, 77, 1'(p % 2));
@@ -744,12 +766,13 @@ module tb_shift
     end
   endtask
 
-  // resets of 1, 2 and 3 cycles in mid-shift; in the first cycle after each,
-  // a commit starts on the other bank and a spare word of the cut bank is written
+  // resets of 1, 2 and 3 cycles, or of +reset_cycles alone, in mid-shift; in
+  // the first cycle after each, a commit starts on the other bank and a spare
+  // word of the cut bank is written
   task automatic test_reset_short();
     int unsigned points  [3] = '{0, 700, 4095};
     int unsigned run = 0;
-    for (int cycles = 1; cycles <= 3; cycles++) begin
+    for (int cycles = shortest_reset; cycles <= longest_reset; cycles++) begin
       for (int p = 0; p < 3; p++) begin
         bit bank;
         int unsigned seg;
@@ -759,7 +782,6 @@ module tb_shift
         spare = SPARE_BASE + run;
         if (!ref_bank_known[!bank]) load_bank(!bank);
         reset_during_commit(bank, seg, 4096, points[p], cycles);
-        rst_n <= 1'b1;
         fork
           commit(!bank, seg, 200 + run, 1'(run % 2), STOP_NONE, 0);
           begin
@@ -805,6 +827,8 @@ module tb_shift
     string name;
     if ($value$plusargs("test=%s", name)) test_name = name;
     if ($test$plusargs("trace")) trace = 1;
+    reset_at_edge = $test$plusargs("reset_at_edge");
+    if ($value$plusargs("reset_cycles=%d", shortest_reset)) longest_reset = shortest_reset;
 
     for (int s = 0; s < NUM_SEGS; s++) begin
       seg_length[s] = SEG_LENGTHS[s%12];
@@ -821,8 +845,11 @@ module tb_shift
       for (int w = 0; w < STAGE_RAM_WORDS; w++) ref_spare_known[b][w] = 0;
     end
 
-    repeat (3) @(negedge clk);
-    rst_n <= 1'b1;
+    repeat (2) @(negedge clk);
+    @(posedge clk);
+    if (reset_at_edge) rst_n <= 1'b1;
+    @(negedge clk);
+    if (!reset_at_edge) rst_n <= 1'b1;
     @(negedge clk);
 
     if (test_name == "unit_shift_lengths") test_lengths();
