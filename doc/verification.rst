@@ -323,7 +323,9 @@ Testbenches
        ready high, in the first pass and in a repair chain shift, while the
        wake request and the supply stay high. The status and every live
        state must read their reset values in the first cycle after reset,
-       and a whole BIST boot must follow.
+       and a whole BIST boot must follow. ``unit_memctl_reset_edge_1``,
+       ``_2`` and ``_4`` and their ``sva_memctl_*`` counterparts run the test
+       with resets of one, two or four cycles driven at the clock edge.
    * - ``tb_regs``
      - ``sbr_regs``
      - Reset values and refusal rules of the register map, a packet access

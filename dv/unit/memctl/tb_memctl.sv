@@ -13,9 +13,16 @@ module tb_memctl
   localparam int unsigned READY_LIMIT = 20_000;
   localparam int unsigned MAX_PASS = 2_000;
 
+  localparam time HALF_PERIOD = 5;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  always #5 clk = !clk;
+  always #HALF_PERIOD clk = !clk;
+
+  // reset options
+  int unsigned shortest_reset = 1;
+  int unsigned longest_reset = 3;
+  bit reset_at_edge = 0;
 
   int unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -684,19 +691,37 @@ module tb_memctl
     end
   endtask
 
+  // rst_n changes at the next falling edge, or with reset_at_edge by a
+  // nonblocking assignment at the rising edge before it, as from a reset
+  // synchronizer. The units sample the same values either way, and the task
+  // returns at the falling edge.
+  task automatic reset_change(logic value);
+    if (reset_at_edge) begin
+      if (!clk) @(posedge clk);
+      else if ($time % (2 * HALF_PERIOD) != HALF_PERIOD)
+        fail("reset change asked for after a rising edge");
+      rst_n <= value;
+      @(negedge clk);
+    end else begin
+      @(negedge clk);
+      rst_n = value;
+    end
+  endtask
+
   task automatic reset_hub(int unsigned cycles = 3);
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (cycles) begin
+    reset_change(1'b0);
+    for (int count = 1; count <= cycles; count++) begin
       @(posedge clk);
+      // the synchronizer releases at the last reset edge
+      if (reset_at_edge && count == cycles) rst_n <= 1'b1;
       #1;
       if (mem_ready || wake_ack || rep_shift || rep_update || bist_start || chain_start || seq_stop
           || running || record_write) begin
         fail("outputs active in reset");
       end
     end
-    @(negedge clk);
-    rst_n = 1'b1;
+    if (reset_at_edge) @(negedge clk);
+    else reset_change(1'b1);
     #1;
     if (status != '0) fail("status not zero after reset");
     for (int i = 0; i < int'(NUM_MEMS); i++) begin
@@ -968,11 +993,12 @@ module tb_memctl
     end
   endtask
 
-  // resets of 1, 2 and 3 cycles with the wake acknowledged and memory ready, in
-  // the first pass and in a repair chain shift; the request and the supply stay
-  // high, so a new BIST boot must follow each reset
+  // resets of 1, 2 and 3 cycles, or of +reset_cycles alone, with the wake
+  // acknowledged and memory ready, in the first pass and in a repair chain
+  // shift; the request and the supply stay high, so a new BIST boot must follow
+  // each reset
   task automatic test_reset_short();
-    for (int cycles = 1; cycles <= 3; cycles++) begin
+    for (int cycles = shortest_reset; cycles <= longest_reset; cycles++) begin
       for (int point = 0; point < 3; point++) begin
         bit reached;
         random_faults(1);
@@ -1009,6 +1035,8 @@ module tb_memctl
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_memctl_boot";
     void'($urandom(seed));
+    reset_at_edge = $test$plusargs("reset_at_edge");
+    if ($value$plusargs("reset_cycles=%d", shortest_reset)) longest_reset = shortest_reset;
     for (int i = 0; i < int'(NUM_MEMS); i++) begin
       fault_count[i] = 0;
       spare_bad[i]   = 0;
@@ -1018,8 +1046,7 @@ module tb_memctl
     randomize_chain();
 
     repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_change(1'b1);
     #1;
     if (status != '0) fail("status not zero after reset");
 
