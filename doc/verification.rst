@@ -375,6 +375,15 @@ Testbenches
        testbench is described in ``dv/README.rst`` and its tests are listed
        below.
 
+``tb_engine``, ``tb_shift`` and ``tb_memctl`` change ``rst_n`` at a falling
+clock edge. With ``+reset_at_edge`` they assert and release it instead by a
+nonblocking assignment at the rising edge before, as a reset synchronizer
+flop does, and ``+reset_cycles=N`` limits their short reset tests to resets
+of N cycles. The units sample the same value of ``rst_n`` at every edge
+either way. Only the time step of the change differs, and at the edge where
+it changes a simulator can read the new value in ``disable iff``.
+``tb_bist`` drives every reset in this way at the rising edge.
+
 Reference model
 ---------------
 
