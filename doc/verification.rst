@@ -270,6 +270,16 @@ Testbenches
        order of the commit checks and with retries across the busy bit, a bit
        that rises under a running commit or changes in every cycle, and a
        stand-in segment controller that holds its bit high after each update.
+       ``unit_engine_reset_short`` resets the units for 1, 2 and 3 cycles
+       while a register write is decoded, a PING answer is held by the link
+       after its first word, a good load is copied into its chunk, a commit
+       shifts and an APB read completes in its access phase. In the first
+       cycle after each reset a packet and an APB transfer start, the
+       sequence state is 0 with no replay, and the cut write, load and
+       commit leave no trace. ``sva_engine_reset_short`` runs it with the
+       checkers bound in. ``unit_engine_reset_edge_1`` and ``_4``, and
+       ``sva_engine_reset_edge_1`` and ``_4`` with the checkers, run the same
+       test with resets of one or of four cycles driven at the clock edge.
    * - ``tb_shift``
      - ``sbr_stage`` and ``sbr_iae_shift``
      - Own segment models and an independent model of the bank bits. Commit
@@ -277,7 +287,15 @@ Testbenches
        without capture in both banks, stops before, during and at the end of
        the shift, back-to-back commits with command and response traffic on
        the other bank, resets in mid-shift and a start in the first cycle
-       after reset.
+       after reset. ``unit_shift_reset_short`` and ``sva_shift_reset_short``
+       cut a 4,096-bit commit at shift 0, 700 and 4,095 with resets of 1, 2
+       and 3 cycles. The segment must hold the bits of the shifts before the
+       reset, with or without the shift pending at the first reset edge, and
+       must not be updated. A commit of the other bank and a staging write of
+       the cut bank start in the first cycle after each reset.
+       ``unit_shift_reset_edge_1`` and ``_4`` and their ``sva_shift_*``
+       counterparts run the test with resets of one or of four cycles driven
+       at the clock edge, at the same shifts.
    * - ``tb_bist``
      - ``sbr_bist``
      - SRAM models behind the test bus contract with stuck-at, transition and
@@ -287,6 +305,9 @@ Testbenches
        programs, instances of different sizes, drops in mid-element, stops,
        resets in mid-pass. One build at ``ADDR_W`` = 9 keeps the default
        instance size and is marched over its first and last word.
+       ``unit_bist_reset_short`` resets the engine for 1, 2 and 3 cycles in
+       mid-element and just after a fail report, and starts a whole March C-
+       pass in the first cycle after each reset.
    * - ``tb_memctl``
      - ``sbr_repair`` and ``sbr_seq``
      - A march stand-in that reports chosen fails, a repair chain model that
@@ -298,6 +319,14 @@ Testbenches
        sequencer state, the start bit, resets in mid-run. Sweeps place the
        watchdog expiry and the power-off request a few cycles around the end
        of a failing repair chain and around the record write.
+       ``unit_memctl_reset_short`` and ``sva_memctl_reset_short`` reset both
+       units for 1, 2 and 3 cycles with the wake acknowledged and memory
+       ready high, in the first pass and in a repair chain shift, while the
+       wake request and the supply stay high. The status and every live
+       state must read their reset values in the first cycle after reset,
+       and a whole BIST boot must follow. ``unit_memctl_reset_edge_1``,
+       ``_2`` and ``_4`` and their ``sva_memctl_*`` counterparts run the test
+       with resets of one, two or four cycles driven at the clock edge.
    * - ``tb_regs``
      - ``sbr_regs``
      - Reset values and refusal rules of the register map, a packet access
@@ -346,6 +375,15 @@ Testbenches
        reference models ``sbr_model_pkg`` and ``sbr_mem_model_pkg``. The
        testbench is described in ``dv/README.rst`` and its tests are listed
        below.
+
+``tb_engine``, ``tb_shift`` and ``tb_memctl`` change ``rst_n`` at a falling
+clock edge. With ``+reset_at_edge`` they assert and release it instead by a
+nonblocking assignment at the rising edge before, as a reset synchronizer
+flop does, and ``+reset_cycles=N`` limits their short reset tests to resets
+of N cycles. The units sample the same value of ``rst_n`` at every edge
+either way. Only the time step of the change differs, and at the edge where
+it changes a simulator can read the new value in ``disable iff``.
+``tb_bist`` drives every reset in this way at the rising edge.
 
 Reference model
 ---------------

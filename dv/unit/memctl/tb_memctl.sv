@@ -13,9 +13,16 @@ module tb_memctl
   localparam int unsigned READY_LIMIT = 20_000;
   localparam int unsigned MAX_PASS = 2_000;
 
+  localparam time HALF_PERIOD = 5;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  always #5 clk = !clk;
+  always #HALF_PERIOD clk = !clk;
+
+  // reset options
+  int unsigned shortest_reset = 1;
+  int unsigned longest_reset = 3;
+  bit reset_at_edge = 0;
 
   int unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
@@ -684,21 +691,49 @@ module tb_memctl
     end
   endtask
 
-  task automatic reset_hub();
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (3) begin
+  // rst_n changes at the next falling edge, or with reset_at_edge by a
+  // nonblocking assignment at the rising edge before it, as from a reset
+  // synchronizer. The units sample the same values either way, and the task
+  // returns at the falling edge.
+  task automatic reset_change(logic value);
+    if (reset_at_edge) begin
+      if (!clk) @(posedge clk);
+      else if ($time % (2 * HALF_PERIOD) != HALF_PERIOD)
+        fail("reset change asked for after a rising edge");
+      rst_n <= value;
+      @(negedge clk);
+    end else begin
+      @(negedge clk);
+      rst_n = value;
+    end
+  endtask
+
+  task automatic reset_hub(int unsigned cycles = 3);
+    reset_change(1'b0);
+    for (int count = 1; count <= cycles; count++) begin
       @(posedge clk);
+      // the synchronizer releases at the last reset edge
+      if (reset_at_edge && count == cycles) rst_n <= 1'b1;
       #1;
       if (mem_ready || wake_ack || rep_shift || rep_update || bist_start || chain_start || seq_stop
           || running || record_write) begin
         fail("outputs active in reset");
       end
     end
-    @(negedge clk);
-    rst_n = 1'b1;
+    if (reset_at_edge) @(negedge clk);
+    else reset_change(1'b1);
     #1;
     if (status != '0) fail("status not zero after reset");
+    for (int i = 0; i < int'(NUM_MEMS); i++) begin
+      if (live_state[i] != MEM_NOT_RUN || live_row[i] != '0 || live_timeout[i])
+        fail($sformatf(
+             "live %0d is state %0d row %0d timeout %0d after reset",
+             i,
+             live_state[i],
+             live_row[i],
+             live_timeout[i]
+             ));
+    end
   endtask
 
   // tests
@@ -958,11 +993,50 @@ module tb_memctl
     end
   endtask
 
+  // resets of 1, 2 and 3 cycles, or of +reset_cycles alone, with the wake
+  // acknowledged and memory ready, in the first pass and in a repair chain
+  // shift; the request and the supply stay high, so a new BIST boot must follow
+  // each reset
+  task automatic test_reset_short();
+    for (int cycles = shortest_reset; cycles <= longest_reset; cycles++) begin
+      for (int point = 0; point < 3; point++) begin
+        bit reached;
+        random_faults(1);
+        fault_count[0] = 1;
+        randomize_chain();
+        if (point == 0) begin
+          boot(0, -1);
+          if (!mem_ready || !wake_ack) fail("not ready before the reset");
+        end else begin
+          boot_reload = 1'b0;
+          break_op = -1;
+          clear_counts();
+          wake();
+          wait_state(point == 1 ? SEQ_FIRST_PASS : SEQ_REPAIR_CHAIN, reached);
+          if (!reached) fail($sformatf("point %0d not reached", point));
+          if (point == 1) begin
+            repeat (5 + $urandom_range(40)) @(posedge clk);
+            if (!bist_busy) fail("march not running at the reset");
+          end else begin
+            while (!rep_shift) @(posedge clk);
+            repeat (3) @(posedge clk);
+            if (!rep_shift) fail("repair chain not shifting at the reset");
+          end
+        end
+        reset_hub(cycles);
+        boot(0, -1);
+        power_off($urandom_range(1));
+      end
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_memctl_boot";
     void'($urandom(seed));
+    reset_at_edge = $test$plusargs("reset_at_edge");
+    if ($value$plusargs("reset_cycles=%d", shortest_reset)) longest_reset = shortest_reset;
     for (int i = 0; i < int'(NUM_MEMS); i++) begin
       fault_count[i] = 0;
       spare_bad[i]   = 0;
@@ -972,8 +1046,7 @@ module tb_memctl
     randomize_chain();
 
     repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    reset_change(1'b1);
     #1;
     if (status != '0) fail("status not zero after reset");
 
@@ -990,6 +1063,7 @@ module tb_memctl
         test_power_at_phase_end();
       end
       "unit_memctl_reset": test_reset(6);
+      "unit_memctl_reset_short": test_reset_short();
       "unit_memctl_all": begin
         test_boot(4);
         test_chain(3);

@@ -34,6 +34,11 @@ module tb_shift
   logic rst_n = 1'b0;
   always #5 clk = !clk;
 
+  // reset options
+  int unsigned shortest_reset = 1;
+  int unsigned longest_reset = 3;
+  bit reset_at_edge = 0;
+
   // staging ports
   logic cmd_req = 1'b0;
   logic cmd_we = 1'b0;
@@ -616,11 +621,15 @@ module tb_shift
       if (seg_updates[s] != updates[s]) fail("update after a stop while idle");
   endtask
 
-  // a commit cut by a reset in one of its shift cycles; the segment and the
-  // bank are left as the reset finds them, and the task returns in reset
+  // a commit cut by a reset in one of its shift cycles; the task returns in the
+  // first cycle after reset, with the bank left unknown. rst_n changes at a
+  // falling edge, or with reset_at_edge by a nonblocking assignment at the
+  // rising edge before it, as from a reset synchronizer.
   task automatic reset_during_commit(bit bank, int unsigned seg, int unsigned length,
-                                     int unsigned shifts);
+                                     int unsigned shifts, int unsigned cycles = 3);
     commit_t c;
+    commit_t before_edge;
+    commit_t at_edge;
     if (!ref_bank_known[bank]) load_bank(bank);
     c.bank = bank;
     c.seg = seg;
@@ -629,11 +638,44 @@ module tb_shift
     c.stop_mode = STOP_NONE;
     predict(c);
     drive_start(c);
-    while (!(seg_shift && mon_shifts == shifts)) @(negedge clk);
-    rst_n <= 1'b0;
-    repeat (3) @(negedge clk);
+    if (reset_at_edge) begin
+      // the reset must go out one edge earlier, so the wait is for the select
+      // cycle or the shift before the chosen one
+      if (shifts == 0) while (!(seg_sel != '0 && mon_sel_cycles == 0)) @(negedge clk);
+      else while (!(seg_shift && mon_shifts == shifts - 1)) @(negedge clk);
+      @(posedge clk);
+      rst_n <= 1'b0;
+      @(negedge clk);
+      if (!(seg_shift && mon_shifts == shifts))
+        fail($sformatf("reset at the edge missed shift %0d", shifts));
+    end else begin
+      while (!(seg_shift && mon_shifts == shifts)) @(negedge clk);
+      rst_n <= 1'b0;
+    end
+    repeat (cycles - 1) @(negedge clk);
+    @(posedge clk);
+    if (reset_at_edge) rst_n <= 1'b1;
+    @(negedge clk);
+
+    // the shift pending at the first reset edge may or may not reach the segment
+    before_edge = c;
+    before_edge.length = shifts;
+    predict(before_edge);
+    at_edge = c;
+    at_edge.length = shifts + 1;
+    predict(at_edge);
+    if (seg_data[seg] !== before_edge.shifted && seg_data[seg] !== at_edge.shifted)
+      fail($sformatf(
+           "segment %0d after a reset at shift %0d of %0d differs from both predictions",
+           seg,
+           shifts,
+           length
+           ));
+    if (seg_updates[seg] != ref_updates[seg] || seg_update_reg[seg] !== ref_update[seg])
+      fail($sformatf("segment %0d updated by a commit cut by reset", seg));
     ref_seg[seg] = seg_data[seg];
     ref_bank_known[bank] = 0;
+    if (!reset_at_edge) rst_n <= 1'b1;
   endtask
 
   // tests
@@ -717,11 +759,52 @@ module tb_shift
       if (!ref_bank_known[!bank]) load_bank(!bank);
       reset_during_commit(bank, 4 + p, 4096, points[p]);
       // the other bank is started in the first cycle after reset
-      rst_n <= 1'b1;
       commit(!bank, 4 + p, 300 + p, 1'(p % 2), STOP_NONE, 0);
       check_bank(!bank);
       commit(bank, 4 + p, 77, 1'(p % 2));
       check_bank(bank);
+    end
+  endtask
+
+  // resets of 1, 2 and 3 cycles, or of +reset_cycles alone, in mid-shift; in
+  // the first cycle after each, a commit starts on the other bank and a spare
+  // word of the cut bank is written
+  task automatic test_reset_short();
+    int unsigned points  [3] = '{0, 700, 4095};
+    int unsigned run = 0;
+    for (int cycles = shortest_reset; cycles <= longest_reset; cycles++) begin
+      for (int p = 0; p < 3; p++) begin
+        bit bank;
+        int unsigned seg;
+        int unsigned spare;
+        bank  = 1'(run % 2);
+        seg   = 10 + run;
+        spare = SPARE_BASE + run;
+        if (!ref_bank_known[!bank]) load_bank(!bank);
+        reset_during_commit(bank, seg, 4096, points[p], cycles);
+        fork
+          commit(!bank, seg, 200 + run, 1'(run % 2), STOP_NONE, 0);
+          begin
+            cmd_req <= 1'b1;
+            cmd_we <= 1'b1;
+            cmd_bank <= bank;
+            cmd_addr <= STAGE_ADDR_W'(spare);
+            cmd_wdata <= $urandom;
+            @(negedge clk);
+            cmd_req <= 1'b0;
+            cmd_we <= 1'b0;
+            resp_req <= 1'b1;
+            resp_bank <= bank;
+            resp_addr <= STAGE_ADDR_W'(spare);
+            @(negedge clk);
+            resp_req <= 1'b0;
+          end
+        join
+        check_bank(!bank);
+        commit(bank, seg, 65 + run, 1'(p % 2));
+        check_bank(bank);
+        run++;
+      end
     end
   endtask
 
@@ -744,6 +827,8 @@ module tb_shift
     string name;
     if ($value$plusargs("test=%s", name)) test_name = name;
     if ($test$plusargs("trace")) trace = 1;
+    reset_at_edge = $test$plusargs("reset_at_edge");
+    if ($value$plusargs("reset_cycles=%d", shortest_reset)) longest_reset = shortest_reset;
 
     for (int s = 0; s < NUM_SEGS; s++) begin
       seg_length[s] = SEG_LENGTHS[s%12];
@@ -760,14 +845,18 @@ module tb_shift
       for (int w = 0; w < STAGE_RAM_WORDS; w++) ref_spare_known[b][w] = 0;
     end
 
-    repeat (3) @(negedge clk);
-    rst_n <= 1'b1;
+    repeat (2) @(negedge clk);
+    @(posedge clk);
+    if (reset_at_edge) rst_n <= 1'b1;
+    @(negedge clk);
+    if (!reset_at_edge) rst_n <= 1'b1;
     @(negedge clk);
 
     if (test_name == "unit_shift_lengths") test_lengths();
     else if (test_name == "unit_shift_stop") test_stop();
     else if (test_name == "unit_shift_back_to_back") test_back_to_back();
     else if (test_name == "unit_shift_reset") test_reset();
+    else if (test_name == "unit_shift_reset_short") test_reset_short();
     else if (test_name == "unit_shift_random") test_random();
     else fail($sformatf("unknown test %s", test_name));
 
