@@ -234,13 +234,24 @@ Testbenches
        slot before the push. Fill and retag while full, an abort in the cycle
        the last entry leaves (pending bad end), an abort together with a push,
        then random traffic with legal aborts and flits cut short.
+       ``unit_rx_fifo_reset_1`` to ``_3`` reset the buffer for one, two or
+       three edges while it holds entries, is read, takes a push and has a
+       flit half written, once with the pending bad end set. From the second
+       reset edge it must show no entry, and the first cycle after reset
+       reads the empty buffer and starts a new header.
    * - ``tb_credit``
      - ``sbr_credit``
      - Cycle model of the receiver and sender halves. Training, token
        saturation, resync with flits after the marker and a stale RACK, retry
        with the id toggled, RACK ahead of owed tokens, XOFF lease and XON,
        credit starvation, loss of lock, then random stimulus as the link layer
-       produces it.
+       produces it. ``unit_credit_reset_1`` to ``_3`` reset the unit for one,
+       two or three edges with credits spent, a token arriving, a resync
+       outstanding, a RACK being sent, XOFF pending and the far sender
+       stopped. From the second reset edge the side must be down with no
+       credits and no insert offered. A marker taken in the first cycle after
+       reset must be answered with RACK(0, 2), and training must then start
+       again from id 1.
    * - ``tb_link_port_smoke``
      - two ``sbr_link_port`` with clocks 2% apart
      - Training, packets both ways with stomped and aborted ones, stalled
@@ -251,7 +262,13 @@ Testbenches
      - Stream sources and sinks with a router model and a per-source merge
        model. Steady traffic, heavy backpressure with retags and a flapping
        downstream port, full rate, a downstream port mostly DOWN, and resets
-       under traffic with a flit offered in the first cycle after each.
+       under traffic of two to five cycles. ``unit_router_reset_1`` to ``_3``
+       reset both units 40 times, for one, two or three edges, while they
+       forward and merge at full rate and then under backpressure. Every
+       source offers its next flit from the last reset edge, so that it can
+       be taken at the first edge after reset, and the models are cleared at
+       every reset edge. No stream may transfer and no output may be valid
+       from the second reset edge on.
    * - ``tb_engine``
      - ``sbr_iae_cmd``, ``sbr_iae_resp``, ``sbr_stage``, ``sbr_iae_shift``,
        ``sbr_regs``, ``sbr_apb``
@@ -667,6 +684,12 @@ set with ``+offset=`` or, where the list gives none, chosen by the seed.
    * - ``link_reset_a``, ``_b``, ``_short_a``, ``_short_b``
      - a reset of one end in mid-traffic, long and short, with a flit offered
        in the first cycle after reset
+   * - ``link_reset_one_a``, ``_one_b``, ``_two``, ``_three``
+     - the same reset of port A or B, held low at one, two or three clock
+       edges while the port sends a packet. In the first cycle after reset
+       the port must show the receive side unlocked, the send side DOWN with
+       no credits, cleared counters, a low wire and no received flit, and it
+       must take the offered flit at the first edge after reset
    * - ``link_noise_1`` to ``_3``
      - half-bit flips at 1e-4 with random traffic, then 16 clean packets, with
        no corrupted packet delivered good and the credits back at rest
@@ -682,6 +705,12 @@ Link checker tests
 ------------------
 
 The ``sva_link_*`` entries run link testbenches again with the CRC checkers of the link receiver and transmitter bound in, as described in Formal checks. A failed checker assertion fails the test.
+
+The entries ``sva_rx_fifo_reset_1`` to ``_3``, ``sva_credit_reset_1`` to
+``_3`` and ``sva_router_reset_1`` to ``_3`` run the unit reset tests of the
+same names again with the formal properties of the buffer, the credit unit,
+and the router and merge bound in, so that those properties also see resets
+of one, two and three cycles.
 
 .. list-table::
    :header-rows: 1
@@ -701,6 +730,9 @@ The ``sva_link_*`` entries run link testbenches again with the CRC checkers of t
      - the same
    * - ``sva_link_noise``
      - ``tb_sbr_link_port``, ``link_noise_1``
+     - the same
+   * - ``sva_link_reset_one_a``, ``_one_b``, ``_two``, ``_three``
+     - ``tb_sbr_link_port``, the link port test of the same name
      - the same
 
 Chain tests

@@ -64,6 +64,10 @@ task automatic run_test();
   else if (is_test("link_reset_b")) test_reset(1, 400);
   else if (is_test("link_reset_short_a")) test_reset(0, 20);
   else if (is_test("link_reset_short_b")) test_reset(1, 20);
+  else if (is_test("link_reset_one_a")) test_reset(0, 1);
+  else if (is_test("link_reset_one_b")) test_reset(1, 1);
+  else if (is_test("link_reset_two")) test_reset(0, 2);
+  else if (is_test("link_reset_three")) test_reset(1, 3);
   else if (test_starts("link_noise")) test_noise();
   else if (test_starts("link_perf")) test_perf();
   else if (is_test("link_model_c1")) test_model_c1();
@@ -548,6 +552,16 @@ task automatic test_down_held();
   final_checks(-1, -1);
 endtask
 
+// port state after its last reset edge
+function automatic void check_reset_state(int port);
+  if (state[port] !== '0)
+    fail($sformatf("port %0d after reset: rx_locked %b tx_up %b credits %0d", port,
+                   state[port].rx_locked, state[port].tx_up, state[port].credits));
+  if (counters[port] !== '0) fail($sformatf("port %0d counters not cleared by reset", port));
+  if (tx_line[port] !== 1'b0) fail($sformatf("port %0d drives its wire after reset", port));
+  if (rx_valid[port] !== 1'b0) fail($sformatf("port %0d offers a received flit after reset", port));
+endfunction
+
 // reset of one end in mid-traffic, with a flit offered in the first cycle after reset
 task automatic test_reset(int port, int length);
   real reset_t;
@@ -563,15 +577,20 @@ task automatic test_reset(int port, int length);
   @(posedge clk[port]);
   reset_t = $realtime;
   rst_n[port] <= 1'b0;
-  repeat (length - 2) @(posedge clk[port]);
+  if (length > 2) repeat (length - 2) @(posedge clk[port]);
   gate_on_up[port] = 1'b0;
-  repeat (2) @(posedge clk[port]);
+  repeat ((length > 2) ? 2 : length) @(posedge clk[port]);
   rx_packet[1-port].delete();
   rx_packet_t[1-port].delete();
+  rst_n[port] <= 1'b1;
+  #(0.01);
   if (!tx_valid[port]) fail("no flit offered at reset release");
   accepted = offer_index[port];
-  rst_n[port] <= 1'b1;
+  if (length <= 3) check_reset_state(port);
   @(posedge clk[port]);
+  #(0.01);
+  if (length <= 3 && offer_index[port] == accepted)
+    fail("flit offered in the first cycle after reset not taken");
   @(posedge clk[port]);
   #(0.01);
   if (offer_index[port] == accepted) fail("flit offered in the first cycle after reset not taken");

@@ -353,6 +353,26 @@ module tb_credit;
     @(negedge clk);
   endtask
 
+  // reset held low at exactly `edges` rising edges, the model reset with it
+  // The cycle before the first reset edge is not compared, because the outputs
+  // are free until that edge.
+  task automatic reset_for(input int edges);
+    rst_n = 0;
+    for (int i = 0; i < edges; i++) begin
+      #1;
+      if (i != 0) begin
+        if (up !== 1'b0 || credits !== '0 || credit_ok !== 1'b0)
+          fail($sformatf("reset cycle %0d: up %0b credits %0d credit ok %0b", i, up, credits,
+                         credit_ok));
+        if (insert_valid !== 1'b0) fail($sformatf("reset cycle %0d: insert offered", i));
+      end
+      model_reset();
+      @(negedge clk);
+      clear_inputs();
+    end
+    rst_n = 1;
+  endtask
+
   task automatic clear_inputs();
     rx_token     = 0;
     rx_rreq      = 0;
@@ -588,6 +608,59 @@ module tb_credit;
     idle(3);
   endtask
 
+  // reset in mid-traffic: credits spent and a token on its way, a resync
+  // outstanding, a RACK owed, XOFF pending and the far sender stopped
+  task automatic reset_busy(input int edges);
+    train(4, 1);
+    flit_sent = 1;
+    step();
+    step();
+    clear_inputs();
+    frame_error = 1;
+    step();
+    clear_inputs();
+    step();
+    if (!marker_req) fail("no marker requested before the reset");
+    marker_sent = 1;
+    step();
+    clear_inputs();
+    rx_resync    = 1;
+    rx_resync_id = 1;
+    occupancy    = 2;
+    slot_freed   = 1;
+    step();
+    clear_inputs();
+    rx_xoff  = 1;
+    stop_req = 1;
+    step();
+    clear_inputs();
+    if (!insert_valid || !stop || !m_outstanding) fail("reset case not set up");
+
+    // a token arrives and the RACK goes out in the reset cycle
+    rx_token    = 1;
+    insert_sent = 1;
+    reset_for(edges);
+
+    // first cycle after reset: a marker arrives with two slots occupied
+    rx_resync    = 1;
+    rx_resync_id = 0;
+    occupancy    = 2;
+    step();
+    clear_inputs();
+    if (!insert_valid || insert_info !== {1'b1, 1'b0, 3'd2})
+      fail("RACK of the marker taken in the first cycle after reset missing");
+    insert_sent = 1;
+    step();
+    clear_inputs();
+    stop_req = 0;
+    idle(20);
+
+    // training again from id 1
+    train(4, 1);
+    idle(50);
+    if (!up || credits != 4) fail("credits not back at four after the reset");
+  endtask
+
   // random stimulus as the link layer produces it
   task automatic random_run();
     int lock_hold;
@@ -647,6 +720,9 @@ module tb_credit;
     end
   endtask
 
+  string test_name;
+  int    reset_edges;
+
   initial begin
     cycle    = 0;
     errors   = 0;
@@ -658,6 +734,21 @@ module tb_credit;
     rst_n = 0;
     repeat (3) @(negedge clk);
     rst_n = 1;
+
+    if ($value$plusargs("test=%s", test_name) && test_name == "unit_credit_reset") begin
+      if (!$value$plusargs("reset_cycles=%d", reset_edges)) reset_edges = 1;
+      reset_busy(reset_edges);
+      idle(10);
+      if (errors == 0) begin
+        done = 1'b1;
+        $display("PASS unit_credit_reset (%0d reset cycles)", reset_edges);
+      end else begin
+        done = 1'b1;
+        $display("FAIL unit_credit_reset: %0d errors, first: %s", errors, first_error);
+        $fatal(1);
+      end
+      $finish;
+    end
 
     directed();
     random_run();

@@ -183,6 +183,91 @@ module tb_rx_fifo;
     push_flit = value;
   endtask
 
+  // reset held low at exactly `edges` rising edges, the model cleared with it
+  // The cycle before the first reset edge is not compared, because the outputs
+  // are free until that edge.
+  task automatic reset_for(input int edges);
+    rst_n = 1'b0;
+    for (int i = 0; i < edges; i++) begin
+      #1;
+      if (i != 0) begin
+        if (valid !== 1'b0 || count !== '0 || full !== 1'b0 || slot_freed !== 1'b0)
+          fail($sformatf("reset cycle %0d: valid %0b count %0d full %0b slot freed %0b", i, valid,
+                         count, full, slot_freed));
+      end
+      model_q.delete();
+      model_pending = 1'b0;
+      @(negedge clk);
+      idle_inputs();
+    end
+    rst_n = 1'b1;
+  endtask
+
+  // reset with the buffer busy: entries held, one read, a flit half written
+  // and, in the second case, the pending bad end set
+  task automatic test_reset(input int edges, input bit pending);
+    flit_t next_flit;
+    if (pending) begin
+      push_whole('{data: 32'h0000_0c11, kind: KIND_HEAD});
+      step();
+      idle_inputs();
+      ready = 1'b1;
+      abort = 1'b1;
+      step();
+      idle_inputs();
+      if (!valid || flit !== BAD_END) fail("pending end not set before the reset");
+    end else begin
+      push_whole('{data: 32'h0000_0a21, kind: KIND_HEAD});
+      step();
+      push_whole('{data: 32'h5a5a_0001, kind: KIND_BODY});
+      step();
+      push_whole('{data: 32'h5a5a_0002, kind: KIND_BODY});
+      step();
+    end
+
+    // a flit in assembly, a read and a push in the cycle before the first reset edge
+    assembly_word = 32'hc3c3_0003;
+    assembly_bits = 0;
+    repeat (12) begin
+      idle_inputs();
+      drive_bit();
+      step();
+    end
+    idle_inputs();
+    ready     = 1'b1;
+    push      = !pending;
+    push_flit = '{data: 32'hc3c3_0003, kind: KIND_BODY};
+    reset_for(edges);
+
+    // first cycle after reset: a read of the empty buffer and the first bit of a header
+    next_flit = '{data: 32'h0000_0b32, kind: KIND_HEAD};
+    assembly_word = next_flit.data;
+    assembly_bits = 0;
+    idle_inputs();
+    ready = 1'b1;
+    drive_bit();
+    step();
+    if (valid || count != 0) fail("buffer not empty in the first cycle after reset");
+    while (assembly_bits < FLIT_W) begin
+      idle_inputs();
+      drive_bit();
+      step();
+    end
+    idle_inputs();
+    push      = 1'b1;
+    push_flit = next_flit;
+    step();
+    idle_inputs();
+    push_whole('{data: 32'h0, kind: KIND_END_GOOD});
+    step();
+    idle_inputs();
+    if (count != 2) fail($sformatf("count %0d after two pushes past the reset", count));
+    ready = 1'b1;
+    while (valid) step();
+    idle_inputs();
+    step();
+  endtask
+
   // directed: fill, retag the newest while full, drain
   task automatic test_fill_retag();
     for (int i = 0; i < DEPTH; i++) begin
@@ -310,6 +395,9 @@ module tb_rx_fifo;
     while (valid) step();
   endtask
 
+  string test_name;
+  int    reset_edges;
+
   initial begin
     cycle = 0;
     errors = 0;
@@ -320,6 +408,19 @@ module tb_rx_fifo;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
+
+    if ($value$plusargs("test=%s", test_name) && test_name == "unit_rx_fifo_reset") begin
+      if (!$value$plusargs("reset_cycles=%d", reset_edges)) reset_edges = 1;
+      test_reset(reset_edges, 1'b0);
+      test_reset(reset_edges, 1'b1);
+      done = 1'b1;
+      if (errors == 0) $display("PASS unit_rx_fifo_reset (%0d reset cycles)", reset_edges);
+      else begin
+        $display("FAIL unit_rx_fifo_reset: %0d errors, first: %s", errors, first_error);
+        $fatal(1);
+      end
+      $finish;
+    end
 
     test_fill_retag();
     test_last_read_abort();

@@ -79,6 +79,9 @@ module tb_router;
   int unsigned count_up_retag_head;
   int unsigned count_fwd_retag_head;
   int unsigned count_resets;
+  bit          reset_ends = 1'b0;
+  string       test_name;
+  int unsigned reset_edges;
   int unsigned count_out_packets;
 
   // clock and watchdog
@@ -407,8 +410,10 @@ module tb_router;
     end
   endfunction
 
+  // returns at the last reset edge, so that the next flit is offered in the
+  // first cycle after reset
   task automatic wait_reset_release();
-    while (!rst_n) @(posedge clk);
+    while (!rst_n && !reset_ends) @(posedge clk);
   endtask
 
   task automatic run_up(input int unsigned count);
@@ -502,15 +507,76 @@ module tb_router;
       fail($sformatf("merge fwd: %0d flits never came", required(fwd_queue)));
   endtask
 
-  task automatic pulse_reset(input int unsigned after);
+  // reset low at `edges` rising edges, 2 to 5 when not given
+  task automatic pulse_reset(input int unsigned after, input int unsigned edges = 0);
     repeat (after) @(posedge clk);
     rst_n <= 1'b0;
     count_resets++;
 
     // at least two cycles, so that the disable condition of the assertions
     // is seen at a clock edge in every simulator
-    repeat ($urandom_range(2, 5)) @(posedge clk);
+    if (edges == 0) begin
+      repeat ($urandom_range(2, 5)) @(posedge clk);
+      rst_n <= 1'b1;
+      return;
+    end
+
+    // a given length, with the next flits offered at the last reset edge
+    repeat (edges - 1) @(posedge clk);
+    @(negedge clk);
+    set_reset_ends(1'b1);
+    @(posedge clk);
     rst_n <= 1'b1;
+    @(negedge clk);
+    set_reset_ends(1'b0);
+  endtask
+
+  function automatic void set_reset_ends(input bit value);
+    reset_ends                = value;
+    u_up_source.reset_ends    = value;
+    u_local_source.reset_ends = value;
+    u_fwd_source.reset_ends   = value;
+  endfunction
+
+  // nothing taken or offered from the second reset edge on
+  bit in_reset = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n && in_reset) begin
+      if ((up_valid && up_ready) || (local_valid && local_ready) || (fwd_valid && fwd_ready))
+        fail("a stream accepted in reset");
+      if (dn_valid || cmd_valid || out_valid) fail("a flit offered in reset");
+    end
+    in_reset <= !rst_n;
+  end
+
+  // forwarding and merging under full rate, with one reset length
+  task automatic test_reset(input int unsigned edges);
+    set_pressure(100, 0, 0);
+    toggle_permille = 0;
+    tx_up_pct       = 100;
+    lone_pct        = 0;
+    fork
+      run_all(PHASE_PACKETS / 2);
+      begin
+        repeat (20) begin
+          pulse_reset($urandom_range(20, 150), edges);
+          if (!up_valid && !local_valid && !fwd_valid)
+            fail("no flit offered in the first cycle after reset");
+        end
+      end
+    join
+    drain();
+    set_pressure(50, 0, 2);
+    toggle_permille = 10;
+    tx_up_pct       = 70;
+    lone_pct        = 5;
+    fork
+      run_all(PHASE_PACKETS / 4);
+      repeat (20) pulse_reset($urandom_range(20, 400), edges);
+    join
+    drain();
+    check_cover("forwarded packet", count_forward);
+    check_cover("contended merge grant", count_contended);
   endtask
 
   function automatic void check_cover(input string name, input int unsigned count);
@@ -527,6 +593,16 @@ module tb_router;
     done            = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+
+    if ($value$plusargs("test=%s", test_name) && test_name == "unit_router_reset") begin
+      if (!$value$plusargs("reset_cycles=%d", reset_edges)) reset_edges = 1;
+      test_reset(reset_edges);
+      $display("router: %0d forwarded, %0d local; merge: %0d packets; %0d resets of %0d cycles",
+               count_forward, count_local, count_out_packets, count_resets, reset_edges);
+      done = 1'b1;
+      $display("PASS unit_router_reset");
+      $finish;
+    end
 
     // steady traffic, little pressure
     set_pressure(80, 30, 0);

@@ -15,6 +15,7 @@ module tb_stream_source
   int unsigned gap_pct;
   int unsigned retag_pct;
   int unsigned retag_count;
+  bit          reset_ends;
 
   initial begin
     o_flit       = '0;
@@ -24,6 +25,7 @@ module tb_stream_source
     gap_pct      = 0;
     retag_pct    = 0;
     retag_count  = 0;
+    reset_ends   = 1'b0;
   end
 
   // offer one flit until it is taken
@@ -55,10 +57,14 @@ module tb_stream_source
     o_valid <= 1'b1;
     forever begin
       @(posedge i_clk);
+      // At the last reset edge the caller offers its next flit at once, and
+      // a second nonblocking write to valid in this time step would be lost.
       if (!i_rst_n) begin
         cut = 1'b1;
-        o_valid      <= 1'b0;
-        o_retag_head <= 1'b0;
+        if (!reset_ends) begin
+          o_valid      <= 1'b0;
+          o_retag_head <= 1'b0;
+        end
         return;
       end
       if (i_ready) break;
