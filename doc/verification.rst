@@ -235,10 +235,12 @@ Testbenches
        the last entry leaves (pending bad end), an abort together with a push,
        then random traffic with legal aborts and flits cut short.
        ``unit_rx_fifo_reset_1`` to ``_3`` reset the buffer for one, two or
-       three edges while it holds entries, is read, takes a push and has a
-       flit half written, once with the pending bad end set. From the second
-       reset edge it must show no entry, and the first cycle after reset
-       reads the empty buffer and starts a new header.
+       three edges three times: while it holds entries, is read and takes a
+       push, then with the pending bad end set and a flit half written, then
+       full with its head stalled. From the second reset edge it must show no
+       entry, and the first cycle after reset reads the empty buffer and
+       starts a new header. ``unit_rx_fifo_reset_edge_1`` to ``_3`` run the
+       same test with the reset changed at the rising edge.
    * - ``tb_credit``
      - ``sbr_credit``
      - Cycle model of the receiver and sender halves. Training, token
@@ -251,7 +253,12 @@ Testbenches
        stopped. From the second reset edge the side must be down with no
        credits and no insert offered. A marker taken in the first cycle after
        reset must be answered with RACK(0, 2), and training must then start
-       again from id 1.
+       again from id 1. ``unit_credit_reset_edge_1`` to ``_3`` run the same
+       test with the reset changed at the rising edge.
+       ``unit_credit_reset_rack_1`` gives a RACK at a one-cycle reset edge
+       and in the first cycle after reset while a resync is outstanding, once
+       with the current id and once with the stale id. The side must stay
+       DOWN with no credits, and training must bring it up again.
    * - ``tb_link_port_smoke``
      - two ``sbr_link_port`` with clocks 2% apart
      - Training, packets both ways with stomped and aborted ones, stalled
@@ -362,6 +369,15 @@ Testbenches
        reference models ``sbr_model_pkg`` and ``sbr_mem_model_pkg``. The
        testbench is described in ``dv/README.rst`` and its tests are listed
        below.
+
+Entries with ``+reset_edge``, the router reset tests and the link port
+reset tests change ``i_rst_n`` by a nonblocking assignment at a rising clock
+edge, as a reset synchronizer flop does. The reset is asserted one cycle ahead
+of its first edge, and it is released in the time step of its last edge. At
+that edge the design and the sampled values of every property see the reset
+low, while a ``disable iff`` evaluated in the same time step can already see
+it high, so a property attempt can start there. The other unit reset tests
+change the reset at the falling edge, where no attempt starts.
 
 Reference model
 ---------------
@@ -710,7 +726,11 @@ The entries ``sva_rx_fifo_reset_1`` to ``_3``, ``sva_credit_reset_1`` to
 ``_3`` and ``sva_router_reset_1`` to ``_3`` run the unit reset tests of the
 same names again with the formal properties of the buffer, the credit unit,
 and the router and merge bound in, so that those properties also see resets
-of one, two and three cycles.
+of one, two and three cycles. ``sva_rx_fifo_reset_edge_1`` to ``_3`` and
+``sva_credit_reset_edge_1`` to ``_3`` do the same for the entries with the
+reset changed at the rising edge, and ``sva_credit_reset_rack_1`` and ``_2``
+run ``unit_credit_reset_rack`` with the RACK at every edge of a reset of one
+and of two cycles.
 
 .. list-table::
    :header-rows: 1

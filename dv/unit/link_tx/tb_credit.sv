@@ -78,6 +78,7 @@ module tb_credit;
   int unsigned                   errors;
   string                         first_error;
   bit                            done = 1'b0;
+  bit                            reset_edge;
   int unsigned                   count_racks_taken;
   int unsigned                   count_stale_racks;
   int unsigned                   count_retries;
@@ -353,10 +354,26 @@ module tb_credit;
     @(negedge clk);
   endtask
 
+  // With +reset_edge the reset changes by a nonblocking write at a rising edge,
+  // as from a reset synchronizer flop, so it must be requested one cycle ahead
+  // of its first edge. Otherwise it changes at the falling edge.
+  task automatic request_reset();
+    if (reset_edge) begin
+      fork
+        begin
+          @(posedge clk);
+          rst_n <= 1'b0;
+        end
+      join_none
+    end
+  endtask
+
   // reset held low at exactly `edges` rising edges, the model reset with it
   // The cycle before the first reset edge is not compared, because the outputs
-  // are free until that edge.
-  task automatic reset_for(input int edges);
+  // are free until that edge. With hold the inputs stay applied at every reset
+  // edge and in the first cycle after reset.
+  task automatic reset_for(input int edges, input bit hold = 1'b0);
+    if (reset_edge && rst_n !== 1'b0) fail("reset not requested ahead of its first edge");
     rst_n = 0;
     for (int i = 0; i < edges; i++) begin
       #1;
@@ -367,8 +384,12 @@ module tb_credit;
         if (insert_valid !== 1'b0) fail($sformatf("reset cycle %0d: insert offered", i));
       end
       model_reset();
+      if (reset_edge && i == edges - 1) begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
       @(negedge clk);
-      clear_inputs();
+      if (!hold) clear_inputs();
     end
     rst_n = 1;
   endtask
@@ -632,6 +653,7 @@ module tb_credit;
     clear_inputs();
     rx_xoff  = 1;
     stop_req = 1;
+    request_reset();
     step();
     clear_inputs();
     if (!insert_valid || !stop || !m_outstanding) fail("reset case not set up");
@@ -658,6 +680,40 @@ module tb_credit;
     // training again from id 1
     train(4, 1);
     idle(50);
+    if (!up || credits != 4) fail("credits not back at four after the reset");
+  endtask
+
+  // a RACK with the current or a stale id at every reset edge and in the
+  // first cycle after reset, with a resync outstanding and flits after the marker
+  task automatic reset_rack(input int edges, input bit stale);
+    flit_sent = 1;
+    step();
+    clear_inputs();
+    rx_rreq = 1;
+    step();
+    clear_inputs();
+    step();
+    if (!marker_req) fail("no marker requested before the reset");
+    marker_sent = 1;
+    step();
+    clear_inputs();
+    flit_sent = 1;
+    request_reset();
+    step();
+    clear_inputs();
+    if (!m_outstanding) fail("no resync outstanding before the reset");
+
+    rx_rack      = 1;
+    rx_rack_id   = stale ? !m_id : m_id;
+    rx_rack_free = 4;
+    reset_for(edges, 1'b1);
+    step();
+    clear_inputs();
+    if (up || credits != 0) fail("a RACK at a reset edge brought the side up");
+
+    idle(20);
+    train(4, 1);
+    idle(20);
     if (!up || credits != 4) fail("credits not back at four after the reset");
   endtask
 
@@ -729,11 +785,34 @@ module tb_credit;
     locked   = 0;
     stop_req = 0;
     occupancy = 0;
+    reset_edge = $test$plusargs("reset_edge");
     clear_inputs();
     model_reset();
     rst_n = 0;
-    repeat (3) @(negedge clk);
-    rst_n = 1;
+    if (reset_edge) begin
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      @(negedge clk);
+    end else begin
+      repeat (3) @(negedge clk);
+      rst_n = 1;
+    end
+
+    if ($value$plusargs("test=%s", test_name) && test_name == "unit_credit_reset_rack") begin
+      if (!$value$plusargs("reset_cycles=%d", reset_edges)) reset_edges = 1;
+      train(4, 1);
+      reset_rack(reset_edges, 1'b0);
+      reset_rack(reset_edges, 1'b1);
+      idle(10);
+      done = 1'b1;
+      if (errors == 0) begin
+        $display("PASS unit_credit_reset_rack (%0d reset cycles)", reset_edges);
+      end else begin
+        $display("FAIL unit_credit_reset_rack: %0d errors, first: %s", errors, first_error);
+        $fatal(1);
+      end
+      $finish;
+    end
 
     if ($value$plusargs("test=%s", test_name) && test_name == "unit_credit_reset") begin
       if (!$value$plusargs("reset_cycles=%d", reset_edges)) reset_edges = 1;

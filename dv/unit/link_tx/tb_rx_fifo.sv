@@ -30,6 +30,7 @@ module tb_rx_fifo;
   int unsigned                errors;
   string                      first_error;
   bit                         done = 1'b0;
+  bit                         reset_edge;
   int unsigned                reads;
   int unsigned                freed;
   int unsigned                count_retag;
@@ -183,10 +184,25 @@ module tb_rx_fifo;
     push_flit = value;
   endtask
 
+  // With +reset_edge the reset changes by a nonblocking write at a rising edge,
+  // as from a reset synchronizer flop, so it must be requested one cycle ahead
+  // of its first edge. Otherwise it changes at the falling edge.
+  task automatic request_reset();
+    if (reset_edge) begin
+      fork
+        begin
+          @(posedge clk);
+          rst_n <= 1'b0;
+        end
+      join_none
+    end
+  endtask
+
   // reset held low at exactly `edges` rising edges, the model cleared with it
   // The cycle before the first reset edge is not compared, because the outputs
   // are free until that edge.
   task automatic reset_for(input int edges);
+    if (reset_edge && rst_n !== 1'b0) fail("reset not requested ahead of its first edge");
     rst_n = 1'b0;
     for (int i = 0; i < edges; i++) begin
       #1;
@@ -197,15 +213,20 @@ module tb_rx_fifo;
       end
       model_q.delete();
       model_pending = 1'b0;
+      if (reset_edge && i == edges - 1) begin
+        @(posedge clk);
+        rst_n <= 1'b1;
+      end
       @(negedge clk);
       idle_inputs();
     end
     rst_n = 1'b1;
   endtask
 
-  // reset with the buffer busy: entries held, one read, a flit half written
-  // and, in the second case, the pending bad end set
-  task automatic test_reset(input int edges, input bit pending);
+  // reset with the buffer busy, in three cases: entries held with a read and a
+  // push, the pending bad end set with a flit half written, and the buffer full
+  // with its head stalled
+  task automatic test_reset(input int edges, input bit pending, input bit stalled = 1'b0);
     flit_t next_flit;
     if (pending) begin
       push_whole('{data: 32'h0000_0c11, kind: KIND_HEAD});
@@ -216,6 +237,13 @@ module tb_rx_fifo;
       step();
       idle_inputs();
       if (!valid || flit !== BAD_END) fail("pending end not set before the reset");
+    end else if (stalled) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        push_whole('{data: 32'h6b6b_0000 + i, kind: (i == 0) ? KIND_HEAD : KIND_BODY});
+        step();
+      end
+      idle_inputs();
+      if (!full) fail("buffer not full before the reset");
     end else begin
       push_whole('{data: 32'h0000_0a21, kind: KIND_HEAD});
       step();
@@ -225,18 +253,27 @@ module tb_rx_fifo;
       step();
     end
 
-    // a flit in assembly, a read and a push in the cycle before the first reset edge
-    assembly_word = 32'hc3c3_0003;
-    assembly_bits = 0;
-    repeat (12) begin
-      idle_inputs();
-      drive_bit();
+    if (stalled) begin
+      // head offered and not taken up to the reset
+      request_reset();
       step();
+      idle_inputs();
+    end else begin
+      // a flit written, then a read and its push in the cycle before the first
+      // reset edge; with the pending end only part of the flit is written
+      assembly_word = 32'hc3c3_0003;
+      assembly_bits = 0;
+      while (assembly_bits < (pending ? 12 : FLIT_W)) begin
+        idle_inputs();
+        drive_bit();
+        if (assembly_bits == (pending ? 12 : FLIT_W)) request_reset();
+        step();
+      end
+      idle_inputs();
+      ready     = 1'b1;
+      push      = !pending;
+      push_flit = '{data: 32'hc3c3_0003, kind: KIND_BODY};
     end
-    idle_inputs();
-    ready     = 1'b1;
-    push      = !pending;
-    push_flit = '{data: 32'hc3c3_0003, kind: KIND_BODY};
     reset_for(edges);
 
     // first cycle after reset: a read of the empty buffer and the first bit of a header
@@ -405,14 +442,22 @@ module tb_rx_fifo;
     freed = 0;
     model_pending = 1'b0;
     idle_inputs();
+    reset_edge = $test$plusargs("reset_edge");
     rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    if (reset_edge) begin
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      @(negedge clk);
+    end else begin
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+    end
 
     if ($value$plusargs("test=%s", test_name) && test_name == "unit_rx_fifo_reset") begin
       if (!$value$plusargs("reset_cycles=%d", reset_edges)) reset_edges = 1;
       test_reset(reset_edges, 1'b0);
       test_reset(reset_edges, 1'b1);
+      test_reset(reset_edges, 1'b0, 1'b1);
       done = 1'b1;
       if (errors == 0) $display("PASS unit_rx_fifo_reset (%0d reset cycles)", reset_edges);
       else begin
