@@ -706,6 +706,15 @@ set with ``+offset=`` or, where the list gives none, chosen by the seed.
        the port must show the receive side unlocked, the send side DOWN with
        no credits, cleared counters, a low wire and no received flit, and it
        must take the offered flit at the first edge after reset
+   * - ``link_reset_pulses_a``, ``_b``
+     - 64 resets of one clock edge of port A or B, the first while it sends
+       a packet. The gap after each reset is one cycle longer than the last,
+       so the reset edges fall at every cycle of a symbol. The port must show
+       its reset state in the first cycle after each reset and train again
+       afterwards, with every assertion of the port on. The checks for a data
+       bit outside a packet and for two markers with the same id are off on
+       that wire while the resets run, because a reset cuts the symbol on
+       the wire.
    * - ``link_noise_1`` to ``_3``
      - half-bit flips at 1e-4 with random traffic, then 16 clean packets, with
        no corrupted packet delivered good and the credits back at rest

@@ -127,6 +127,7 @@ module tb_sbr_link_port;
   int previous_marker_id[2];
   real resync_trip_max[2];
   bit allow_line_errors[2];
+  bit allow_cut_symbols[2];
 
   // symbol arming for splices and flips, per line
   int arm_action[2];
@@ -726,7 +727,8 @@ module tb_sbr_link_port;
         fail($sformatf("line %0d data after the 16th packet without a resync marker", line));
       need_marker[line] = 1'b0;
       if (!lp_in_packet[line]) begin
-        fail($sformatf("port %0d sent a data bit outside a packet", line));
+        if (!allow_cut_symbols[line])
+          fail($sformatf("port %0d sent a data bit outside a packet", line));
         return;
       end
       if (lp_after_trailer[line]) begin
@@ -819,7 +821,7 @@ module tb_sbr_link_port;
       SYM_RESYNC0, SYM_RESYNC1: begin
         markers[line]++;
         need_marker[line] = 1'b0;
-        if (previous_marker_id[line] == (value & 1))
+        if (previous_marker_id[line] == (value & 1) && !allow_cut_symbols[line])
           fail($sformatf("port %0d sent two markers in a row with id %0d", line, value & 1));
         previous_marker_id[line] = value & 1;
         marker_out[line] = 1'b1;
@@ -1346,6 +1348,7 @@ module tb_sbr_link_port;
       inv_armed[p] = 1'b1;
       arm_action[p] = ARM_NONE;
       allow_line_errors[p] = 1'b0;
+      allow_cut_symbols[p] = 1'b0;
       last_flit_end_t[p] = -1.0e9;
       last_token_end_t[p] = -1.0e9;
       last_marker_end_t[p] = -1.0e9;

@@ -68,6 +68,8 @@ task automatic run_test();
   else if (is_test("link_reset_one_b")) test_reset(1, 1);
   else if (is_test("link_reset_two")) test_reset(0, 2);
   else if (is_test("link_reset_three")) test_reset(1, 3);
+  else if (is_test("link_reset_pulses_a")) test_reset_pulses(0);
+  else if (is_test("link_reset_pulses_b")) test_reset_pulses(1);
   else if (test_starts("link_noise")) test_noise();
   else if (test_starts("link_perf")) test_perf();
   else if (is_test("link_model_c1")) test_model_c1();
@@ -607,6 +609,36 @@ task automatic test_reset(int port, int length);
   end
   wait_up(8000, "retraining after reset");
   allow_line_errors[port] = 1'b0;
+  final_checks(-1, -1);
+endtask
+
+// 64 one-cycle resets of a sending port, the gap after each one cycle longer
+// than the last, so that the reset edges fall at every cycle of a symbol
+// A reset cuts the symbol on the wire, and the monitor can decode the cut
+// half-bits as a data bit or as a repeated marker, so those two line checks
+// are off on this line while the resets run.
+task automatic test_reset_pulses(int port);
+  wait_up(6000, "training");
+  gen_random(0, 30, 5, 5);
+  gen_random(1, 30, 5, 5);
+  cycles(2000);
+  while (!(lp_in_packet[port] && lp_index[port] >= 1)) cycles(1);
+  allow_line_errors[port] = 1'b1;
+  allow_cut_symbols[port] = 1'b1;
+  for (int i = 0; i < 64; i++) begin
+    @(posedge clk[port]);
+    rst_n[port] <= 1'b0;
+    @(posedge clk[port]);
+    rst_n[port] <= 1'b1;
+    #(0.01);
+    check_reset_state(port);
+    repeat (200 + i) @(posedge clk[port]);
+  end
+  rx_packet[1-port].delete();
+  rx_packet_t[1-port].delete();
+  wait_up(8000, "retraining after the resets");
+  allow_line_errors[port] = 1'b0;
+  allow_cut_symbols[port] = 1'b0;
   final_checks(-1, -1);
 endtask
 
