@@ -228,6 +228,11 @@ Testbenches
        half-bit flips and random noise. Symbols, packets and noise are run
        again at -2% and +2% with every edge delayed by a random part of one
        sender cycle, the jitter the specification allows.
+       ``unit_link_rx_reset`` resets the receiver for one edge 64 times, each
+       at a random point of a packet on the line. In the first cycle after
+       reset it must be unlocked with no bit write, push, abort, token return
+       or framing error, and a clean packet sent after three IDLE symbols must
+       be delivered.
    * - ``tb_rx_fifo``
      - ``sbr_rx_fifo``
      - Cycle model of the buffer, with every flit written bit by bit into its
@@ -370,14 +375,15 @@ Testbenches
        testbench is described in ``dv/README.rst`` and its tests are listed
        below.
 
-Entries with ``+reset_edge``, the router reset tests and the link port
-reset tests change ``i_rst_n`` by a nonblocking assignment at a rising clock
-edge, as a reset synchronizer flop does. The reset is asserted one cycle ahead
-of its first edge, and it is released in the time step of its last edge. At
-that edge the design and the sampled values of every property see the reset
-low, while a ``disable iff`` evaluated in the same time step can already see
-it high, so a property attempt can start there. The other unit reset tests
-change the reset at the falling edge, where no attempt starts.
+Entries with ``+reset_edge`` and the reset tests of the router, the link port
+and the link receiver change ``i_rst_n`` by a nonblocking assignment at a
+rising clock edge, as a reset synchronizer flop does. The reset is asserted
+one cycle ahead of its first edge and released in the time step of its last
+edge. At that edge the design and the sampled values of every property see
+the reset low, while a ``disable iff`` evaluated in the same time step can
+already see it high, so a property attempt can start there. The receive
+buffer and credit unit reset tests without ``+reset_edge`` change the reset
+at the falling edge, where no attempt starts.
 
 Reference model
 ---------------
@@ -751,6 +757,9 @@ and of two cycles.
    * - ``sva_link_rx``
      - ``tb_sbr_link_rx``, ``link_rx``
      - ``fv_link_rx_sva``
+   * - ``sva_link_rx_reset``
+     - ``tb_sbr_link_rx``, ``link_rx_reset``
+     - the same
    * - ``sva_link_port_smoke``
      - ``tb_link_port_smoke``
      - ``fv_link_rx_sva`` and ``fv_link_tx_sva`` in both ports

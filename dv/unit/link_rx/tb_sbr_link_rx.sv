@@ -710,6 +710,10 @@ module tb_sbr_link_rx;
   endfunction
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      pc_open = 1'b0;
+      pc_flits.delete();
+    end
     if (rst_n && abort) begin
       if (!pc_open) fail($sformatf("abort at %0t with no open packet", $time));
       pc_open = 1'b0;
@@ -1255,6 +1259,41 @@ module tb_sbr_link_rx;
     $display("jitter cases done at %s", rate);
   endtask
 
+  // one-cycle resets at random points of a packet on the line, released at the
+  // clock edge, each followed by a clean packet that must be delivered
+  task automatic run_resets(int count);
+    int good_before;
+    model_on = 1'b0;
+    good_before = pc_good;
+    for (int i = 0; i < count; i++) begin
+      send_symbol(SYM_IDLE);
+      send_packet(rnd_range(0, MAX_PAYLOAD), TRAILER_GOOD, rnd_range(0, 3), rnd_range(0, 31),
+                  SYM_TOKEN);
+      repeat (rnd_range(1, line_q.size() * CYCLES_PER_HALF)) @(posedge clk);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      #(CLK_NS / 4.0);
+      if (locked || push || abort || bit_write || frame_error || token_return)
+        fail($sformatf("reset %0d: receiver active in the first cycle after reset", i));
+      for (int j = 0; j < 3; j++) send_symbol(SYM_IDLE);
+      send_packet(rnd_range(0, MAX_PAYLOAD));
+      wait_drain();
+      if (pc_next != sent_count.size())
+        fail($sformatf("reset %0d: the clean packet after it was not delivered", i));
+    end
+    $display("%0d one-cycle resets done, %0d good packets", count, pc_good - good_before);
+    send_quiet(QUIET_HALVES);
+    wait_drain();
+    clear_results();
+    model_reset();
+    model_on = 1'b1;
+    send_symbol(SYM_IDLE);
+    send_symbol(SYM_IDLE);
+    send_packet(2);
+    checkpoint("recovery after the resets");
+  endtask
+
   // watchdog
   int cycles;
   always @(posedge clk) begin
@@ -1296,6 +1335,16 @@ module tb_sbr_link_rx;
     send_symbol(SYM_IDLE);
     send_symbol(SYM_IDLE);
     checkpoint("first lock");
+
+    if (test_name == "link_rx_reset") begin
+      run_resets(64);
+      if (errors == 0 && checks > 0) $display("PASS %s", test_name);
+      else begin
+        $display("FAIL %s: %0d errors, first: %s", test_name, errors, first_error);
+        $fatal(1, "%s failed", test_name);
+      end
+      $finish;
+    end
 
     run_directed("nominal rate");
     run_noise(NOISE_PACKETS);
