@@ -229,19 +229,42 @@ Testbenches
        half-bit flips and random noise. Symbols, packets and noise are run
        again at -2% and +2% with every edge delayed by a random part of one
        sender cycle, the jitter the specification allows.
+       ``unit_link_rx_reset`` resets the receiver for one edge 64 times, each
+       at a random point of a packet on the line. In the first cycle after
+       reset it must be unlocked with no bit write, push, abort, token return
+       or framing error, and a clean packet sent after three IDLE symbols must
+       be delivered.
    * - ``tb_rx_fifo``
      - ``sbr_rx_fifo``
      - Cycle model of the buffer, with every flit written bit by bit into its
        slot before the push. Fill and retag while full, an abort in the cycle
        the last entry leaves (pending bad end), an abort together with a push,
        then random traffic with legal aborts and flits cut short.
+       ``unit_rx_fifo_reset_1`` to ``_3`` reset the buffer for one, two or
+       three edges three times: while it holds entries, is read and takes a
+       push, then with the pending bad end set and a flit half written, then
+       full with its head stalled. From the second reset edge it must show no
+       entry, and the first cycle after reset reads the empty buffer and
+       starts a new header. ``unit_rx_fifo_reset_edge_1`` to ``_3`` run the
+       same test with the reset changed at the rising edge.
    * - ``tb_credit``
      - ``sbr_credit``
      - Cycle model of the receiver and sender halves. Training, token
        saturation, resync with flits after the marker and a stale RACK, retry
        with the id toggled, RACK ahead of owed tokens, XOFF lease and XON,
        credit starvation, loss of lock, then random stimulus as the link layer
-       produces it.
+       produces it. ``unit_credit_reset_1`` to ``_3`` reset the unit for one,
+       two or three edges with credits spent, a token arriving, a resync
+       outstanding, a RACK being sent, XOFF pending and the far sender
+       stopped. From the second reset edge the side must be down with no
+       credits and no insert offered. A marker taken in the first cycle after
+       reset must be answered with RACK(0, 2), and training must then start
+       again from id 1. ``unit_credit_reset_edge_1`` to ``_3`` run the same
+       test with the reset changed at the rising edge.
+       ``unit_credit_reset_rack_1`` gives a RACK at a one-cycle reset edge
+       and in the first cycle after reset while a resync is outstanding, once
+       with the current id and once with the stale id. The side must stay
+       DOWN with no credits, and training must bring it up again.
    * - ``tb_link_port_smoke``
      - two ``sbr_link_port`` with clocks 2% apart
      - Training, packets both ways with stomped and aborted ones, stalled
@@ -252,7 +275,13 @@ Testbenches
      - Stream sources and sinks with a router model and a per-source merge
        model. Steady traffic, heavy backpressure with retags and a flapping
        downstream port, full rate, a downstream port mostly DOWN, and resets
-       under traffic with a flit offered in the first cycle after each.
+       under traffic of two to five cycles. ``unit_router_reset_1`` to ``_3``
+       reset both units 40 times, for one, two or three edges, while they
+       forward and merge at full rate and then under backpressure. Every
+       source offers its next flit from the last reset edge, so that it can
+       be taken at the first edge after reset, and the models are cleared at
+       every reset edge. No stream may transfer and no output may be valid
+       from the second reset edge on.
    * - ``tb_engine``
      - ``sbr_iae_cmd``, ``sbr_iae_resp``, ``sbr_stage``, ``sbr_iae_shift``,
        ``sbr_regs``, ``sbr_apb``
@@ -376,14 +405,17 @@ Testbenches
        testbench is described in ``dv/README.rst`` and its tests are listed
        below.
 
-``tb_engine``, ``tb_shift`` and ``tb_memctl`` change ``rst_n`` at a falling
-clock edge. With ``+reset_at_edge`` they assert and release it instead by a
-nonblocking assignment at the rising edge before, as a reset synchronizer
-flop does, and ``+reset_cycles=N`` limits their short reset tests to resets
-of N cycles. The units sample the same value of ``rst_n`` at every edge
-either way. Only the time step of the change differs, and at the edge where
-it changes a simulator can read the new value in ``disable iff``.
-``tb_bist`` drives every reset in this way at the rising edge.
+Most unit testbenches change ``rst_n`` at a falling clock edge. With
+``+reset_at_edge`` (``tb_engine``, ``tb_shift``, ``tb_memctl``, ``tb_rx_fifo``,
+``tb_credit`` and ``tb_lbist``), and always in ``tb_bist``, ``tb_router`` and
+the reset tests of the link port and the link receiver, the reset is asserted
+and released by a nonblocking assignment at a rising edge, as a reset
+synchronizer flop does. The units sample the same value of ``rst_n`` at every
+edge either way. At the last reset edge the design and the sampled values of
+every property see the reset low, while a ``disable iff`` evaluated in the same
+time step can already see it high, so a property attempt can start there.
+``+reset_cycles=N`` limits the short reset tests of ``tb_engine``, ``tb_shift``
+and ``tb_memctl`` to resets of N cycles.
 
 Reference model
 ---------------
@@ -742,6 +774,21 @@ set with ``+offset=`` or, where the list gives none, chosen by the seed.
    * - ``link_reset_a``, ``_b``, ``_short_a``, ``_short_b``
      - a reset of one end in mid-traffic, long and short, with a flit offered
        in the first cycle after reset
+   * - ``link_reset_one_a``, ``_one_b``, ``_two``, ``_three``
+     - the same reset of port A or B, held low at one, two or three clock
+       edges while the port sends a packet. In the first cycle after reset
+       the port must show the receive side unlocked, the send side DOWN with
+       no credits, cleared counters, a low wire and no received flit, and it
+       must take the offered flit at the first edge after reset
+   * - ``link_reset_pulses_a``, ``_b``
+     - 64 resets of one clock edge of port A or B, the first while it sends
+       a packet. The gap after each reset is one cycle longer than the last,
+       so the reset edges fall at every cycle of a symbol. The port must show
+       its reset state in the first cycle after each reset and train again
+       afterwards, with every assertion of the port on. The checks for a data
+       bit outside a packet and for two markers with the same id are off on
+       that wire while the resets run, because a reset cuts the symbol on
+       the wire.
    * - ``link_noise_1`` to ``_3``
      - half-bit flips at 1e-4 with random traffic, then 16 clean packets, with
        no corrupted packet delivered good and the credits back at rest
@@ -758,6 +805,16 @@ Link checker tests
 
 The ``sva_link_*`` entries run link testbenches again with the CRC checkers of the link receiver and transmitter bound in, as described in Formal checks. A failed checker assertion fails the test.
 
+The entries ``sva_rx_fifo_reset_1`` to ``_3``, ``sva_credit_reset_1`` to
+``_3`` and ``sva_router_reset_1`` to ``_3`` run the unit reset tests of the
+same names again with the formal properties of the buffer, the credit unit,
+and the router and merge bound in, so that those properties also see resets
+of one, two and three cycles. ``sva_rx_fifo_reset_edge_1`` to ``_3`` and
+``sva_credit_reset_edge_1`` to ``_3`` do the same for the entries with the
+reset changed at the rising edge, and ``sva_credit_reset_rack_1`` and ``_2``
+run ``unit_credit_reset_rack`` with the RACK at every edge of a reset of one
+and of two cycles.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 40 36
@@ -768,6 +825,9 @@ The ``sva_link_*`` entries run link testbenches again with the CRC checkers of t
    * - ``sva_link_rx``
      - ``tb_sbr_link_rx``, ``link_rx``
      - ``fv_link_rx_sva``
+   * - ``sva_link_rx_reset``
+     - ``tb_sbr_link_rx``, ``link_rx_reset``
+     - the same
    * - ``sva_link_port_smoke``
      - ``tb_link_port_smoke``
      - ``fv_link_rx_sva`` and ``fv_link_tx_sva`` in both ports
@@ -776,6 +836,9 @@ The ``sva_link_*`` entries run link testbenches again with the CRC checkers of t
      - the same
    * - ``sva_link_noise``
      - ``tb_sbr_link_port``, ``link_noise_1``
+     - the same
+   * - ``sva_link_reset_one_a``, ``_one_b``, ``_two``, ``_three``
+     - ``tb_sbr_link_port``, the link port test of the same name
      - the same
 
 Chain tests
