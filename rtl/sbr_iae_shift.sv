@@ -219,12 +219,14 @@ module sbr_iae_shift
     i_start |-> i_start_length >= 1 && i_start_length <= SHIFT_LEN_W'(MAX_SHIFT_BITS)
         && 32'(i_start_seg) < NUM_SEGS);
 
+  // The reset term keeps the last reset edge from starting an attempt, since a
+  // simulator may read the disable only after that edge has released the reset.
   a_busy_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |=> o_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_start |=> o_busy);
 
   a_busy_until_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_busy && !o_done && !o_abort |=> o_busy);
+    i_rst_n && o_busy && !o_done && !o_abort |=> o_busy);
 
   a_end_leaves_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done || o_abort |=> !o_busy);
@@ -243,7 +245,7 @@ module sbr_iae_shift
 
   a_bank_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_busy && !o_done && !o_abort |=> $stable(
+    i_rst_n && o_busy && !o_done && !o_abort |=> $stable(
       o_bank
   ) && $stable(
       o_last_chunk
@@ -277,7 +279,7 @@ module sbr_iae_shift
 
   a_shift_unbroken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_seg_shift && !i_stop && check_shifts_r + 1'b1 < check_length_r |=> o_seg_shift);
+    i_rst_n && o_seg_shift && !i_stop && check_shifts_r + 1'b1 < check_length_r |=> o_seg_shift);
 
   a_update_after_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
