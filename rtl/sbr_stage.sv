@@ -91,16 +91,19 @@ module sbr_stage
     ));
   end
 
+  // Grants are held low at the last reset edge too, where a simulator may read
+  // the disable only after the release, so a low reset is accepted there.
   a_shift_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_shift_req |-> o_shift_grant);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_shift_req |-> o_shift_grant || !i_rst_n);
 
   // the protocol keeps the requesters on different banks, so the wait bound
   // of the command engine and the response builder is zero cycles
   a_cmd_no_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_req |-> o_cmd_grant);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_req |-> o_cmd_grant || !i_rst_n);
 
   a_resp_no_wait :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resp_req |-> o_resp_grant);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_resp_req |-> o_resp_grant || !i_rst_n);
 
   a_known_requests :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -74,8 +74,11 @@ module fv_stage_sva
     cover property (@(posedge i_clk) disable iff (!i_rst_n) read_known_q && write_on);
   end
 
+  // Grants are held low at the last reset edge too, where a simulator may read
+  // the disable only after the release, so a low reset is accepted there.
   a_shift_granted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_shift_req || o_shift_grant);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_shift_req || o_shift_grant || !i_rst_n);
 
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -83,10 +86,10 @@ module fv_stage_sva
 
   a_cmd_no_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_cmd_req && cmd_free[i_cmd_bank]) || o_cmd_grant);
+    !(i_cmd_req && cmd_free[i_cmd_bank]) || o_cmd_grant || !i_rst_n);
 
   a_resp_no_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(i_resp_req && resp_free[i_resp_bank]) || o_resp_grant);
+    !(i_resp_req && resp_free[i_resp_bank]) || o_resp_grant || !i_rst_n);
 
 endmodule
