@@ -529,9 +529,11 @@ module sbr_iae_cmd
 
   // command stream; the receive buffer may retag a waiting flit as a bad end
 
+  // The reset terms keep the last reset edge from starting an attempt, since a
+  // simulator may read the disable only after that edge has released the reset.
   assume_cmd_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
+    i_rst_n && i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(
       i_cmd_no_route
   ) && (i_cmd_flit == $past(
       i_cmd_flit
@@ -552,7 +554,7 @@ module sbr_iae_cmd
   // response request holds until queued
   assert_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
+    i_rst_n && o_rsp_valid && !i_rsp_ready |=> o_rsp_valid && $stable(
       o_rsp_code
   ) && $stable(
       o_rsp_length
@@ -590,7 +592,7 @@ module sbr_iae_cmd
   // one response per good packet, and the stream stays stalled until it is queued
   assert_one_response :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    packet_end |=> !o_cmd_ready until_with rsp_push);
+    i_rst_n && packet_end |=> !o_cmd_ready until_with rsp_push);
 
   assert_ready_after_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_push |=> state_r == ST_RECV);
@@ -641,7 +643,7 @@ module sbr_iae_cmd
 
   assert_stage_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_stage_req && !i_stage_grant |=> o_stage_req && $stable(
+    i_rst_n && o_stage_req && !i_stage_grant |=> o_stage_req && $stable(
       o_stage_we
   ) && $stable(
       o_stage_bank
@@ -665,7 +667,7 @@ module sbr_iae_cmd
 
   assert_copy_runs_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    state_r == ST_COPY && !copy_last |=> state_r == ST_COPY);
+    i_rst_n && state_r == ST_COPY && !copy_last |=> state_r == ST_COPY);
 
   // flags change only at a copy's end, a commit accept, or the commit engine's done or abort
   assert_valid_change :

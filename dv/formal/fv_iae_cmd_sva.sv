@@ -151,13 +151,15 @@ module fv_iae_cmd_sva
         && o_stage_addr < LANDING_BASE + STAGE_ADDR_W'(WORDS_PER_CHUNK));
 
   // the sequence state and the flags are those from before the bad packet
+  // The reset terms keep the last reset edge from starting an attempt, since a
+  // simulator may read the disable only after that edge has released the reset.
   a_bad_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bad_end && (span_r || !open_r) |=> seq_now == seq_start_r);
+    i_rst_n && bad_end && (span_r || !open_r) |=> seq_now == seq_start_r);
 
   a_bad_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    bad_end && (span_r || !open_r) |=> flags_now == flags_model_r);
+    i_rst_n && bad_end && (span_r || !open_r) |=> flags_now == flags_model_r);
 
   // a good packet uses only its own payload and landing words
   a_own_write :
@@ -182,12 +184,14 @@ module fv_iae_cmd_sva
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit_start |-> !$past(segment_busy));
 
   a_busy_seq_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_refusal |=> seq_now == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && busy_refusal |=> seq_now == $past(
       seq_now
   ));
 
   a_busy_flags_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_refusal |=> flags_now == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && busy_refusal |=> flags_now == $past(
       flags_next
   ));
 
