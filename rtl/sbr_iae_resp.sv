@@ -255,15 +255,17 @@ module sbr_iae_resp
 
 `ifndef SYNTHESIS
   // handshakes
+  // The reset terms keep the last reset edge from starting an attempt, since a
+  // simulator may read the disable only after that edge has released the reset.
   assert_local_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_local_valid && !i_local_ready |=> o_local_valid && $stable(
+    i_rst_n && o_local_valid && !i_local_ready |=> o_local_valid && $stable(
       o_local_flit
   ));
 
   assume_rsp_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rsp_valid && !o_rsp_ready |=> i_rsp_valid && $stable(
+    i_rst_n && i_rsp_valid && !o_rsp_ready |=> i_rsp_valid && $stable(
       i_rsp_code
   ) && $stable(
       i_rsp_length
@@ -314,7 +316,7 @@ module sbr_iae_resp
   // staging reads: held until granted, chunk words only, and only for a chunk response at the head
   assert_stage_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_stage_req && !i_stage_grant |=> o_stage_req && $stable(
+    i_rst_n && o_stage_req && !i_stage_grant |=> o_stage_req && $stable(
       o_stage_bank
   ) && $stable(
       o_stage_addr
@@ -331,7 +333,7 @@ module sbr_iae_resp
   // pending from the cycle after a chunk push until its last word has gone
   assert_pending_after_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push && request_payload == PAYLOAD_CHUNK |=> o_read_pending[$past(
+    i_rst_n && push && request_payload == PAYLOAD_CHUNK |=> o_read_pending[$past(
       i_rsp_bank
   )]);
 
