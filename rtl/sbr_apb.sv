@@ -57,8 +57,8 @@ module sbr_apb
   assume_enable_with_select :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
 
-  // disable iff can already see the reset released at its last edge, so the i_rst_n terms keep
-  // that edge from starting an attempt
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   assume_access_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && access_phase && !o_pready |=> access_phase && $stable(

@@ -529,8 +529,8 @@ module sbr_iae_cmd
 
   // command stream; the receive buffer may retag a waiting flit as a bad end
 
-  // The reset terms keep the last reset edge from starting an attempt, since a
-  // simulator may read the disable only after that edge has released the reset.
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   assume_cmd_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && i_cmd_valid && !o_cmd_ready |=> i_cmd_valid && $stable(

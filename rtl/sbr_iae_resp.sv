@@ -255,8 +255,8 @@ module sbr_iae_resp
 
 `ifndef SYNTHESIS
   // handshakes
-  // The reset terms keep the last reset edge from starting an attempt, since a
-  // simulator may read the disable only after that edge has released the reset.
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   assert_local_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && o_local_valid && !i_local_ready |=> o_local_valid && $stable(

@@ -219,8 +219,8 @@ module sbr_iae_shift
     i_start |-> i_start_length >= 1 && i_start_length <= SHIFT_LEN_W'(MAX_SHIFT_BITS)
         && 32'(i_start_seg) < NUM_SEGS);
 
-  // The reset term keeps the last reset edge from starting an attempt, since a
-  // simulator may read the disable only after that edge has released the reset.
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   a_busy_after_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_start |=> o_busy);
 

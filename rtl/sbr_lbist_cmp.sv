@@ -66,8 +66,8 @@ module sbr_lbist_cmp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_misr_clear && !i_misr_take |-> misr_nxt === misr_r);
 
-  // i_rst_n heads the antecedents that span edges, because disable iff reads a reset released
-  // by the edge itself as already high at that edge
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   // unmasked chains may carry unknown values, which these compare as values of their own
   assert_dat_tdo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |=> o_dat_tdo === $past(

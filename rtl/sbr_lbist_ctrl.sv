@@ -299,8 +299,8 @@ module sbr_lbist_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     update && op == OP_NOP |-> result_nxt == result_r);
 
-  // i_rst_n heads the antecedents that span edges, because disable iff reads a reset released
-  // by the edge itself as already high at that edge
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   assert_busy_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && update && op inside {OP_WRITE, OP_START_BIST, OP_START_SCAN} && run_busy

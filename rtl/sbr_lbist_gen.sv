@@ -66,8 +66,8 @@ module sbr_lbist_gen
   assert_seed_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> i_seed != '0);
 
-  // i_rst_n heads the antecedents that span edges, because disable iff reads a reset released
-  // by the edge itself as already high at that edge
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   assert_load :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_load |=> gen_r == $past(
       i_seed

@@ -396,8 +396,8 @@ module sbr_lbist_seq
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     i_start_bist || i_start_scan || i_stop || i_exit |-> !i_dat_sel);
 
-  // i_rst_n heads the antecedents that span edges, because disable iff reads a reset released
-  // by the edge itself as already high at that edge
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   assume_cfg_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && running |=> $stable(i_cfg));
 

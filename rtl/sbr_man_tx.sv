@@ -50,8 +50,8 @@ module sbr_man_tx
     else $error("bit time must be two half-bits and a power of two");
   end
 
-  // A disable read after the edge's updates misses the last reset edge, so
-  // the reset term keeps that edge from starting an attempt.
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   a_second_half_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && phase_r == PHASE_LOAD |=> $stable(

@@ -338,8 +338,8 @@ module sbr_regs
 
 `ifndef SYNTHESIS
   // a request returns exactly one cycle later
-  // disable iff can already see the reset released at its last edge, so the i_rst_n terms keep
-  // that edge from starting an attempt
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   assert_pkt_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_pkt_req |=> o_pkt_done);
 

@@ -115,8 +115,8 @@ module sbr_resp_arb
     end
   end
 
-  // A disable read after the edge's updates misses the last reset edge, so
-  // the reset terms keep that edge from starting an attempt.
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   assume_local_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && i_local_valid && !o_local_ready |=> i_local_valid && $stable(

@@ -97,8 +97,8 @@ module sbr_router
   assign dn_header = cmd_hdr_t'(o_dn_flit.data);
 
   // receive stream holds a flit until taken, or retags it
-  // A disable read after the edge's updates misses the last reset edge, so
-  // the reset terms keep that edge from starting an attempt.
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   assume_up_stable :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && i_up_valid && !o_up_ready |=> i_up_valid && (i_up_flit == $past(

@@ -319,8 +319,8 @@ module sbr_seq
   ));
 
   // power-off: stop in the next cycle, engines idle well inside the bound (two cycles go to the synchronizer)
-  // disable iff can already see the reset released at its last edge, so the i_rst_n terms keep
-  // that edge from starting an attempt
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   assert_power_off_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && power_fall |=> o_stop && !o_mem_ready && !o_wake_ack && !o_record_write);

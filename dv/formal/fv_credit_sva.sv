@@ -71,8 +71,8 @@ module fv_credit_sva
 
   // a token arriving with the acknowledge would change the count, and the
   // line never carries both in one cycle
-  // A disable read after the edge's updates misses the last reset edge, so
-  // the reset terms keep that edge from starting an attempt.
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   a_stale_rack_ignored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && i_rx_rack && !rack_current && i_rx_locked && !i_rx_token

@@ -151,8 +151,8 @@ module fv_iae_cmd_sva
         && o_stage_addr < LANDING_BASE + STAGE_ADDR_W'(WORDS_PER_CHUNK));
 
   // the sequence state and the flags are those from before the bad packet
-  // The reset terms keep the last reset edge from starting an attempt, since a
-  // simulator may read the disable only after that edge has released the reset.
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   a_bad_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && bad_end && (span_r || !open_r) |=> seq_now == seq_start_r);

@@ -32,8 +32,8 @@ module fv_regs_sva
 
   // the register file's part of a_bad_regs: with no access, event or record
   // load, no stored field changes and no pulse follows
-  // disable iff can already see the reset released at its last edge, so the i_rst_n term keeps
-  // that edge from starting an attempt
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   a_regs_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !writer |=> $stable(
       {o_up_stop_req, o_dn_stop_req, o_boot_reload, o_bg_solid, o_bg_checker, o_wdog_exp}

@@ -61,8 +61,8 @@ module fv_router_sva
   end
 
   // receive buffer behaviour
-  // A disable read after the edge's updates misses the last reset edge, so
-  // the reset term keeps that edge from starting an attempt.
+  // i_rst_n heads each antecedent that spans edges, because disable iff can
+  // already see a reset released by its last edge as high there
   m_up_held :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rst_n && i_up_valid && !o_up_ready |=> i_up_valid && (i_up_flit == $past(

@@ -171,8 +171,8 @@ module fv_rx_fifo_sva
   a_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full == (model_count_r == FULL_COUNT));
 
-  // A disable read after the edge's updates misses the last reset edge, where
-  // the buffer still holds o_valid low.
+  // a low i_rst_n is accepted at a reset edge, because disable iff can
+  // already see a reset released by that edge as high there
   a_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid == (i_rst_n && (model_pending_r || model_count_r != '0)));

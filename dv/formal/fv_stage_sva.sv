@@ -74,8 +74,8 @@ module fv_stage_sva
     cover property (@(posedge i_clk) disable iff (!i_rst_n) read_known_q && write_on);
   end
 
-  // Grants are held low at the last reset edge too, where a simulator may read
-  // the disable only after the release, so a low reset is accepted there.
+  // a low i_rst_n is accepted at a reset edge, because disable iff can
+  // already see a reset released by that edge as high there
   a_shift_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_shift_req || o_shift_grant || !i_rst_n);
