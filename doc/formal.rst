@@ -5,7 +5,7 @@ Sixteen jobs are proved with SymbiYosys at small sizes: the receive buffer, the 
 
 Each ``prove`` task is a full proof with the PDR engine of ABC unless the results table says otherwise. Each ``cover`` task is a bounded search with Yices that reaches every cover point of the harness, so no property holds only because its assumptions leave nothing to check. Run times are the wall-clock times of one run of ``make formal``, which took 75 s in all for the first four jobs. The later jobs were timed in runs on a machine shared with simulation builds, so their times are upper bounds. The jobs are independent, and ``make -j formal`` runs them side by side.
 
-The properties are written again as concurrent assertions in checker modules (``fv_*_sva.sv``) that are bound into the unit testbenches. The checkers keep the models of the harnesses and take their free choices from a fixed pseudo-random sequence. They leave out ``a_no_grant_in_reset``, ``a_one_strobe``, ``a_write_complete``, ``a_busy_until_done``, both ``a_quiet_reset`` and ``a_off_no_update``, and the credit checker holds only the properties of one instance, as described below.
+The properties are written again as concurrent assertions in checker modules (``fv_*_sva.sv``) that are bound into the unit testbenches. The checkers keep the models of the harnesses and take their free choices from a fixed pseudo-random sequence. They leave out ``a_no_grant_in_reset``, ``a_one_strobe``, ``a_write_complete``, ``a_busy_until_done``, both ``a_quiet_reset`` and ``a_off_no_update``, and the credit checker holds only the properties of one instance, as described below. A simulator can read ``disable iff`` as already released at the last edge of a reset that a nonblocking assignment releases at that edge, so every checker property that spans edges has ``i_rst_n`` at the head of its antecedent, as the units' own assertions have, and the receive buffer's and staging store's checks of outputs that the reset holds low accept a low ``i_rst_n``. The harnesses need no such term, because their registered copies are taken only out of reset or cleared by it.
 
 .. list-table::
    :header-rows: 1
@@ -236,7 +236,7 @@ The stop bound is checked at the sequencer's inputs, after the two synchronizer 
    * - ``a_ready_final``, ``a_ready_power``
      - ``o_mem_ready`` is high only while every live state is PASS, REPAIRED or UNREPAIRABLE, the march and chain engines are idle, and wake request and power good were high in the cycle before
    * - ``a_ack_rise``, ``a_ack_fall``, ``a_ack_needs_request``
-     - the acknowledge rises only with memory-ready and with the request high, stays high while the request and power stay, and falls only after the request or power fell
+     - the acknowledge rises only with memory-ready and with the request high, stays high while the request and power stay, and out of reset falls only after the request or power fell
    * - ``a_off_quiet``, ``a_off_stop``, ``a_off_unfinished``
      - from the third cycle after a power-off request, memory-ready, acknowledge and running are low, the march and chain engines are idle, no instance is ALLOCATED, and the stop pulse has been sent if a run was in progress or memory was ready
    * - ``a_off_no_update``, ``a_off_no_record``
@@ -283,7 +283,7 @@ The cover points reach a lone bad end, a cut after the header and inside the pay
 
 The harness was run against copies of the engine with one line changed, and PDR found each change within 5 steps: a register write issued as its payload flit is taken (``a_no_access``, ``a_own_write``), the flags of a load applied at its bad end (``a_bad_flags``, ``h_flags_kept``) and the landing index cleared at a good end and not at the header (``a_own_landing``). The same three copies fail ``sva_engine`` in simulation, each on an assertion of the checker. Two more copies change the segment busy input, one that executes a commit whose segment is busy and one that reads the busy bit a cycle after the decision, and both fail ``a_busy_seq_kept`` at step 5.
 
-The checker bound into the engine of ``tb_engine`` holds every property but the helpers and ``a_bad_regs``. The register file's part of ``a_bad_regs`` is checked by ``a_regs_kept`` in the checker bound into ``sbr_regs``: in the cycle after one with no packet or APB access, no interrupt event and no record load, no stored field has changed and no clear or start pulse is given. With ``a_no_access`` this gives ``a_bad_regs``. The testbench ends one random packet in 15 bad, half of them cut short, and its bad packet test sends writes, commits and capture reads with the current sequence number as lone bad ends, cut after the header and stomped, and loads cut after 0, 3 and 7 payload flits and stomped. These go against loaded chunks, a captured bank, a commit that ends during them and a commit stopped during them.
+The checker bound into the engine of ``tb_engine`` holds every property but the helpers and ``a_bad_regs``. The register file's part of ``a_bad_regs`` is checked by ``a_regs_kept`` in the checker bound into ``sbr_regs``: in the cycle after one out of reset with no packet or APB access, no interrupt event and no record load, no stored field has changed and no clear or start pulse is given. With ``a_no_access`` this gives ``a_bad_regs``. The testbench ends one random packet in 15 bad, half of them cut short, and its bad packet test sends writes, commits and capture reads with the current sequence number as lone bad ends, cut after the header and stomped, and loads cut after 0, 3 and 7 payload flits and stomped. These go against loaded chunks, a captured bank, a commit that ends during them and a commit stopped during them.
 
 Link receiver
 -------------
