@@ -405,7 +405,8 @@ Testbenches
        testbench is described in ``dv/README.rst`` and its tests are listed
        below.
 
-Most unit testbenches change ``rst_n`` at a falling clock edge. With
+Most unit testbenches change ``rst_n`` at a falling clock edge, and
+``tb_lbist`` 0.5 ns after a rising edge. With
 ``+reset_at_edge`` (``tb_engine``, ``tb_shift``, ``tb_memctl``, ``tb_rx_fifo``,
 ``tb_credit`` and ``tb_lbist``), and always in ``tb_bist``, ``tb_router`` and
 the reset tests of the link port and the link receiver, the reset is asserted
@@ -415,7 +416,9 @@ edge either way. At the last reset edge the design and the sampled values of
 every property see the reset low, while a ``disable iff`` evaluated in the same
 time step can already see it high, so a property attempt can start there.
 ``+reset_cycles=N`` limits the short reset tests of ``tb_engine``, ``tb_shift``
-and ``tb_memctl`` to resets of N cycles.
+and ``tb_memctl`` to resets of N cycles. Only the second simulator starts such
+an attempt, so only its runs of these entries show a property that does not
+hold at the reset edge.
 
 Reference model
 ---------------
@@ -572,13 +575,8 @@ hub's commit engine is reset at the first of them, so a commit under way
 drives nothing from that edge on, and a new commit may take its first step in
 the first cycle after the last one.
 
-The testbench changes ``i_rst_n`` 0.5 ns after a rising edge. With
-``+reset_at_edge`` it changes it instead by a nonblocking assignment at the
-rising edge, as a reset synchronizer flop does. The companion samples the old
-value at that edge in both cases and sees the same cycles, but a simulator may
-read the new value in the ``disable iff`` of a concurrent assertion at that
-edge. An attempt can then start at the last reset edge and be checked at the
-next edge against the reset values.
+The testbench changes ``i_rst_n`` 0.5 ns after a rising edge, or at the edge
+with ``+reset_at_edge`` as described under `Testbenches`_.
 
 .. list-table::
    :header-rows: 1
@@ -1171,6 +1169,16 @@ the targets below. The tools that run them and their settings are listed in
        ``build/pnr/sbr_lbist/synth/sbr_lbist.v`` unless
        ``GL_LBIST_NETLIST`` names another one, such as that of
        ``make synth-lbist`` (``build/synth/sbr_lbist/sbr_lbist.v``).
+
+A change that touches only simulation code, such as the assertion sections
+of the RTL or the testbenches, is checked without a new layout. ``make synth``
+of the changed tree must write the same netlists as ``make synth`` of the
+release, and ``make synth-eq``, run in the changed tree with ``BUILD`` naming
+the release's build folder, must prove the release's netlists equal to the
+changed RTL. For the reset-edge assertions of this tree (design review F3),
+both netlists of ``make synth`` were byte for byte those of release 1.1, and
+``make synth-eq`` proved the netlists of release 1.1 equal to this RTL, the
+hub in 4 s and the companion in 1 s. The layout was not run again.
 
 The gate-level tests are:
 
