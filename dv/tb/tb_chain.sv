@@ -868,6 +868,24 @@ module tb_chain;
     endcase
   endtask
 
+  // i_rst_n changes 0.1 ns after a rising edge, or with +reset_at_edge by a nonblocking assignment
+  // at the edge as a reset synchronizer flop drives it. The hub samples the old value either way.
+  bit reset_at_edge = 1'b0;
+
+  task automatic drive_reset(int unsigned h, logic value);
+    if (reset_at_edge) begin
+      case (h)
+        0: @(posedge clk0) rst0_n <= value;
+        1: @(posedge clk1) rst1_n <= value;
+        default: @(posedge clk2) rst2_n <= value;
+      endcase
+      #0.1;
+    end else begin
+      hub_edge(h);
+      set_reset(h, value);
+    end
+  endtask
+
   // apb master per hub
 
   // The transfer and check tasks below are called from many places. Each call only
@@ -1359,18 +1377,9 @@ module tb_chain;
     ref_cycles(RESET_CYCLES);
     segments_power_up();
     fork
-      begin
-        hub_edge(0);
-        rst0_n = 1'b1;
-      end
-      begin
-        hub_edge(1);
-        rst1_n = 1'b1;
-      end
-      begin
-        hub_edge(2);
-        rst2_n = 1'b1;
-      end
+      drive_reset(0, 1'b1);
+      drive_reset(1, 1'b1);
+      drive_reset(2, 1'b1);
     join
     collector_on = 1'b1;
     tester.wait_link_up(LINK_TIMEOUT, up);
@@ -1390,8 +1399,7 @@ module tb_chain;
   endtask
 
   task automatic reset_hub_begin(int unsigned h);
-    hub_edge(h);
-    set_reset(h, 1'b0);
+    drive_reset(h, 1'b0);
     model_set_links(h, 1'b0, 1'b0, 1'b0, 1'b0);
     if (h > 0) begin
       model_set_dn_link(h - 1, 1'b0, 1'b0);
@@ -1404,9 +1412,8 @@ module tb_chain;
   endtask
 
   task automatic reset_hub_end(int unsigned h);
-    hub_edge(h);
+    drive_reset(h, 1'b1);
     model_reset(h);
-    set_reset(h, 1'b1);
   endtask
 
   // the neighbours of a hub in reset drop their links to it and answer for it with NO_ROUTE
@@ -2761,15 +2768,13 @@ module tb_chain;
       bit err;
       int unsigned waits;
       for (int kind = 0; kind < 2; kind++) begin
-        hub_edge(h);
-        set_reset(h, 1'b0);
+        drive_reset(h, 1'b0);
         repeat (NEIGHBOUR_RESET_CYCLES) hub_edge(h);
         model_set_links(h, 1'b0, 1'b0, 1'b0, 1'b0);
         if (h > 0) model_counters_unknown(h - 1);
         if (h < LAST_HUB) model_counters_unknown(h + 1);
         model_reset(h);
-        hub_edge(h);
-        set_reset(h, 1'b1);
+        drive_reset(h, 1'b1);
         if (kind == 0) begin
           apb_xfer(h, 1'b0, 12'(REG_ID << 2), '0, data, err, waits, 1'b1);
           if (data !== id_value(h) || err || waits != 1) begin
@@ -3069,6 +3074,8 @@ module tb_chain;
     // a soak scales the watchdog with its length
     if ($value$plusargs("soak=%d", soak)) watchdog_limit += longint'(soak) * 20_000;
     if ($value$plusargs("watchdog=%d", limit)) watchdog_limit = limit;
+    reset_at_edge = $test$plusargs("reset_at_edge");
+    if (reset_at_edge) note("hub resets driven at the rising edge");
     bring_up();
     if (!failed) begin
       if (is_reg_test(test_name)) begin
