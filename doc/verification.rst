@@ -754,6 +754,13 @@ every output toward the domain low from cycle f + 3. A data commit that the
 abort cuts short goes to the model with the shifts it had, so G, the
 signature, the shift count and STATUS after the abort are the model's.
 
+A hub's ``i_rst_n`` changes 0.1 ns after a rising edge of the hub's clock.
+With ``+reset_at_edge`` it changes instead by a nonblocking assignment at the
+rising edge, in the bring-up and in every later reset, as described for the
+companion tests. The hubs and the models sample the old value at that edge,
+so they see the same reset cycles either way. The ``*_at_edge`` entries run a
+test with the plusarg and with the start seed of its entry without it.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 76
@@ -778,6 +785,8 @@ signature, the shift count and STATUS after the abort are the model's.
    * - ``seq_retry``, ``seq_reset``, ``seq_wrap``
      - cached answers and SEQ_ERR, a reset between a write and its retry, and
        the wrap after 255
+   * - ``seq_reset_at_edge``
+     - ``seq_reset`` with every reset at the rising edge
    * - ``merge``, ``hold``
      - bursts to all hubs with the tester's receive side held and released
    * - ``xoff_tester``, ``xoff_dn``
@@ -793,6 +802,8 @@ signature, the shift count and STATUS after the abort are the model's.
        answers NO_ROUTE, the interrupted write's retry gets SEQ_ERR with
        expected 0, a read is sent as soon as the links are up, and every
        hub's registers and sequence state equal the model at the end.
+   * - ``reset_busy_hub1_at_edge``, ``reset_busy_hub2_at_edge``
+     - the same tests with every reset at the rising edge
    * - ``apb_collide``
      - APB transfers meeting packet accesses on the same register
    * - ``apb_first_cycle``
@@ -832,6 +843,8 @@ signature, the shift count and STATUS after the abort are the model's.
    * - ``shift_reset_hub0`` to ``shift_reset_hub2``
      - one hub reset in mid-shift with no update pulse, a shift command as
        soon as its links are up, and the interrupted commit retried
+   * - ``shift_reset_hub0_at_edge`` to ``shift_reset_hub2_at_edge``
+     - the same tests with every reset at the rising edge
    * - ``shift_noise_1`` to ``shift_noise_3``
      - three rounds of loads, commits and reads to every hub (4,096 bits to
        hub 2) with half-bit flips at 1e-4 on every wire and retries. No
@@ -841,6 +854,8 @@ signature, the shift count and STATUS after the abort are the model's.
      - each hub reset for less than the lock time-out and released as the
        START of a SHIFT_LOAD and then of a SHIFT_COMMIT reaches it. Neither is
        answered nor moves a segment, and both are answered when resent.
+   * - ``shift_first_cycle_at_edge``
+     - ``shift_first_cycle`` with every reset at the rising edge
    * - ``shift_random_1`` to ``shift_random_3``
      - a random mix of every command to random hubs, also past the last hub,
        with random banks, chunks, segments, lengths and sequence numbers,
@@ -931,6 +946,11 @@ signature, the shift count and STATUS after the abort are the model's.
      - the same checks for a reset at one clock edge in the first pass of a
        boot, before the wake is acknowledged, and then for resets of two and
        three edges of the acknowledged hub in mid-traffic
+   * - ``mem_reset_awake_hub0_at_edge`` to ``mem_reset_awake_hub2_at_edge``,
+       ``mem_reset_short_hub0_at_edge`` to ``mem_reset_short_hub2_at_edge``
+     - the same checks with every reset at the rising edge. The last reset
+       edge is then the edge at which the release is assigned, and no
+       assertion may fail at the edge after it.
    * - ``lbist_fields``
      - the companions' control registers through packets: reset values of
        every field, NO_POWER while the domain sleeps, legal and refused
@@ -977,6 +997,8 @@ signature, the shift count and STATUS after the abort are the model's.
        low from the second reset cycle except ``o_dat_busy``, which is high,
        the domain held in reset with its cells cleared until its next wake,
        and a run from the start passing
+   * - ``lbist_reset_at_edge``
+     - ``lbist_reset`` with every reset at the rising edge
    * - ``lbist_limits``
      - runs of one shift per group, of one pulse without settle cycles, of the
        longest window at rate 8, with a chain length above every chain and
