@@ -855,8 +855,8 @@ signature, the shift count and STATUS after the abort are the model's.
 
 A hub's ``i_rst_n`` changes 0.1 ns after a rising edge of the hub's clock.
 With ``+reset_at_edge`` it changes instead by a nonblocking assignment at the
-rising edge, in the bring-up and in every later reset, as described for the
-companion tests. The hubs and the models sample the old value at that edge,
+rising edge, in the bring-up and in every later reset, as described under
+`Testbenches`_. The hubs and the models sample the old value at that edge,
 so they see the same reset cycles either way. The ``*_at_edge`` entries run a
 test with the plusarg and with the start seed of its entry without it.
 
