@@ -356,11 +356,28 @@ Testbenches
        and a whole BIST boot must follow. ``unit_memctl_reset_edge_1``,
        ``_2`` and ``_4`` and their ``sva_memctl_*`` counterparts run the test
        with resets of one, two or four cycles driven at the clock edge.
+       ``unit_memctl_reset_power`` and ``sva_memctl_reset_power`` give a
+       one-cycle reset at the edge 1 to 4 cycles after the wake request or
+       the supply falls, in the first pass and with memory ready, so that one
+       reset edge meets the request as it leaves the synchronizer. The hub
+       must then stay idle with the request low, and the next wake must boot
+       whole. ``unit_memctl_reset_expiry`` and ``sva_memctl_reset_expiry``
+       measure the watchdog expiry of a first pass at exponent 7 and then
+       place a one-cycle reset at the edge on the expiry and on the edge
+       either side of it. A whole boot at the reset exponent must follow.
    * - ``tb_regs``
      - ``sbr_regs``
      - Reset values and refusal rules of the register map, a packet access
        colliding with APB, row field masking, the start pulse, and an
-       interrupt set meeting its clear.
+       interrupt set meeting its clear. ``unit_memctl_regs_reset`` and
+       ``unit_memctl_regs_reset_edge`` reset the register file for 1, 2 and
+       3 cycles with ``BOOT_CTRL`` and ``MARCH_LEN`` away from their reset
+       values. At the last reset edge there is a packet write, an APB write,
+       or both at once, each dropped at that edge as by a master reset with
+       the hub, and none may be answered. An APB write that is held from the
+       first reset edge on, as by a master outside the hub, must be answered
+       after the release and take effect. The registers must read their
+       reset values otherwise.
    * - ``tb_sbr_tester``
      - the tester model against two link ports
      - Self-test of the tester model: every outcome both ways, lost and
@@ -407,16 +424,16 @@ Testbenches
 
 Most unit testbenches change ``rst_n`` at a falling clock edge, and
 ``tb_lbist`` 0.5 ns after a rising edge. With
-``+reset_at_edge`` (``tb_engine``, ``tb_shift``, ``tb_memctl``, ``tb_rx_fifo``,
-``tb_credit`` and ``tb_lbist``), and always in ``tb_bist``, ``tb_router`` and
+``+reset_at_edge`` (``tb_engine``, ``tb_shift``, ``tb_memctl``, ``tb_regs``,
+``tb_rx_fifo``, ``tb_credit`` and ``tb_lbist``), and always in ``tb_bist``, ``tb_router`` and
 the reset tests of the link port and the link receiver, the reset is asserted
 and released by a nonblocking assignment at a rising edge, as a reset
 synchronizer flop does. The units sample the same value of ``rst_n`` at every
 edge either way. At the last reset edge the design and the sampled values of
 every property see the reset low, while a ``disable iff`` evaluated in the same
 time step can already see it high, so a property attempt can start there.
-``+reset_cycles=N`` limits the short reset tests of ``tb_engine``, ``tb_shift``
-and ``tb_memctl`` to resets of N cycles. Only the second simulator starts such
+``+reset_cycles=N`` limits the short reset tests of ``tb_engine``, ``tb_shift``,
+``tb_memctl`` and ``tb_regs`` to resets of N cycles. Only the second simulator starts such
 an attempt, so only its runs of these entries show a property that does not
 hold at the reset edge.
 

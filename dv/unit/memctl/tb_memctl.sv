@@ -1030,6 +1030,97 @@ module tb_memctl
     end
   endtask
 
+  // a one-cycle reset whose edge meets a power-off request that has just
+  // passed the synchronizer, in the first pass and with memory ready; the
+  // request stays low, so the hub must stay idle until the next wake
+  task automatic test_reset_at_power_off();
+    for (int lag = 0; lag < 4; lag++) begin
+      for (int point = 0; point < 2; point++) begin
+        bit drop_supply;
+        bit reached;
+        drop_supply = ((lag + point) % 2) == 1;
+        random_faults(1);
+        fault_count[0] = 1;
+        randomize_chain();
+        if (point == 0) begin
+          boot(0, -1);
+        end else begin
+          boot_reload = 1'b0;
+          break_op = -1;
+          clear_counts();
+          wake();
+          wait_state(SEQ_FIRST_PASS, reached);
+          if (!reached) fail("first pass not reached");
+          repeat (5 + $urandom_range(20)) @(posedge clk);
+          @(negedge clk);
+          if (!bist_busy) fail("march not running at the power-off");
+        end
+
+        if (drop_supply) pwr_async = 1'b0;
+        else wake_async = 1'b0;
+        repeat (lag) @(negedge clk);
+        reset_hub(1);
+
+        repeat (ABORT_CYCLES) begin
+          @(posedge clk);
+          if (wake_ack || mem_ready || running || bist_start || chain_start || rep_update
+              || record_write)
+            fail("hub active after a reset with the power off");
+        end
+        if (status[2:0] != SEQ_IDLE) fail("sequencer not idle after a reset with the power off");
+        checks++;
+
+        random_faults(0);
+        boot(0, -1);
+        power_off($urandom_range(1));
+      end
+    end
+  endtask
+
+  // a one-cycle reset at the edges around the watchdog expiry of a first
+  // pass, found from a run of the same length without a reset; the register
+  // file resets the exponent with the hub
+  task automatic test_reset_at_expiry();
+    localparam logic [BOOT_WDOG_W-1:0] EXPONENT = 5'd7;
+    int unsigned expiry;
+
+    random_faults(1);
+    randomize_chain();
+    wdog_exp = EXPONENT;
+    forced_pass_len = 600;
+    boot_reload = 1'b0;
+    break_op = -1;
+    clear_counts();
+    wake();
+    while (!running) @(posedge clk);
+    expiry = 0;
+    while (!seq_timeout) begin
+      @(posedge clk);
+      expiry++;
+      if (expiry > (1 << EXPONENT) + 2) fail("no watchdog expiry within its bound");
+    end
+    if (expiry < (1 << EXPONENT)) fail($sformatf("watchdog after %0d cycles", expiry));
+    wait_ready();
+    power_off(0);
+
+    for (int offset = -2; offset <= 0; offset++) begin
+      random_faults(1);
+      randomize_chain();
+      wdog_exp = EXPONENT;
+      clear_counts();
+      wake();
+      while (!running) @(posedge clk);
+      repeat (int'(expiry) - 1 + offset) @(negedge clk);
+      reset_hub(1);
+      wdog_exp = BOOT_WDOG_RESET;
+      forced_pass_len = -1;
+      boot(0, -1);
+      forced_pass_len = 600;
+      power_off($urandom_range(1));
+    end
+    forced_pass_len = -1;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1064,6 +1155,8 @@ module tb_memctl
       end
       "unit_memctl_reset": test_reset(6);
       "unit_memctl_reset_short": test_reset_short();
+      "unit_memctl_reset_power": test_reset_at_power_off();
+      "unit_memctl_reset_expiry": test_reset_at_expiry();
       "unit_memctl_all": begin
         test_boot(4);
         test_chain(3);

@@ -15,6 +15,11 @@ module tb_regs
   int unsigned cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // reset options
+  int unsigned shortest_reset = 1;
+  int unsigned longest_reset = 3;
+  bit reset_at_edge = 0;
+
   logic pkt_req = 1'b0;
   logic pkt_write = 1'b0;
   reg_addr_t pkt_addr = '0;
@@ -331,11 +336,117 @@ module tb_regs
     if (irq) fail("interrupt with every bit clear");
   endtask
 
+  // rst_n changes at the next falling edge, or with reset_at_edge by a
+  // nonblocking assignment at the rising edge before it, as from a reset
+  // synchronizer. The register file samples the same value either way.
+  task automatic reset_change(logic value);
+    if (reset_at_edge) begin
+      @(posedge clk);
+      rst_n <= value;
+      @(negedge clk);
+    end else begin
+      @(negedge clk);
+      rst_n = value;
+    end
+  endtask
+
+  // kinds of access at the last reset edge
+  typedef enum int {
+    AT_RESET_PACKET,
+    AT_RESET_APB,
+    AT_RESET_BOTH,
+    AT_RESET_APB_HELD
+  } reset_access_e;
+
+  // A master reset with the hub drops its request at the last reset edge by
+  // its own flop. The held case is an APB master outside the hub, which keeps
+  // its access phase from before the first reset edge until it is answered.
+  task automatic reset_with_access(int unsigned cycles, reset_access_e kind);
+    bit error;
+    logic [31:0] rdata;
+    int waits;
+
+    reset_change(1'b0);
+    for (int count = 1; count <= cycles; count++) begin
+      if (count == 1 && kind == AT_RESET_APB_HELD) begin
+        apb_active = 1'b1;
+        apb_write  = 1'b1;
+        apb_addr   = reg_addr_t'(MARCH_LEN >> 2);
+        apb_wdata  = 32'd3;
+      end
+      if (count == cycles && kind != AT_RESET_APB_HELD) begin
+        if (kind != AT_RESET_APB) begin
+          pkt_req   = 1'b1;
+          pkt_write = 1'b1;
+          pkt_addr  = reg_addr_t'(BOOT_CTRL >> 2);
+          pkt_wdata = 32'h0000_0531;
+        end
+        if (kind != AT_RESET_PACKET) begin
+          apb_active = 1'b1;
+          apb_write  = 1'b1;
+          apb_addr   = reg_addr_t'(MARCH_LEN >> 2);
+          apb_wdata  = 32'd2;
+        end
+      end
+      @(posedge clk);
+      if (count == cycles) begin
+        if (reset_at_edge) rst_n <= 1'b1;
+        if (kind != AT_RESET_APB_HELD) begin
+          pkt_req    <= 1'b0;
+          apb_active <= 1'b0;
+        end
+      end
+      #1;
+      if (pkt_done || apb_done || start_run || irq) fail("outputs active in reset");
+    end
+    if (reset_at_edge) @(negedge clk);
+    else reset_change(1'b1);
+
+    if (kind != AT_RESET_APB_HELD) begin
+      repeat (2) begin
+        checks++;
+        if (pkt_done || apb_done) fail("access at the reset edge answered after reset");
+        @(negedge clk);
+      end
+    end else begin
+      waits = 0;
+      while (!apb_done) begin
+        @(negedge clk);
+        waits++;
+        if (waits > 4) fail("apb access held through the reset not answered");
+      end
+      apb_active = 1'b0;
+      checks++;
+      if (apb_error) fail("apb access held through the reset answered with an error");
+    end
+  endtask
+
+  // resets of 1, 2 and 3 cycles, or of +reset_cycles alone, with registers
+  // away from their reset values and an access at the last reset edge
+  task automatic test_reset_access();
+    for (int unsigned cycles = shortest_reset; cycles <= longest_reset; cycles++) begin
+      for (int kind = AT_RESET_PACKET; kind <= AT_RESET_APB_HELD; kind++) begin
+        expect_write(BOOT_CTRL, 32'h0000_0A31, RSP_OK, "BOOT_CTRL before the reset");
+        expect_write(MARCH_LEN, 32'd4, RSP_OK, "MARCH_LEN before the reset");
+        reset_with_access(cycles, reset_access_e'(kind));
+        expect_read(BOOT_CTRL, 32'h0000_1410, $sformatf(
+                    "BOOT_CTRL after a reset of %0d with access %0d", cycles, kind));
+        expect_read(MARCH_LEN, (kind == AT_RESET_APB_HELD) ? 32'd3 : 32'd6, $sformatf(
+                    "MARCH_LEN after a reset of %0d with access %0d", cycles, kind));
+        for (int i = 0; i < int'(NUM_MEMS); i++) begin
+          expect_read(record(i), '0, $sformatf("RECORD[%0d] after reset", i));
+        end
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_memctl_regs";
-    repeat (3) @(posedge clk);
+    reset_at_edge = $test$plusargs("reset_at_edge");
+    if ($value$plusargs("reset_cycles=%d", shortest_reset)) longest_reset = shortest_reset;
+    repeat (2) @(posedge clk);
     @(negedge clk);
-    rst_n = 1'b1;
+    reset_change(1'b1);
 
     unique case (test_name)
       "unit_memctl_regs": begin
@@ -345,6 +456,7 @@ module tb_regs
         test_collision();
         test_irq();
       end
+      "unit_memctl_regs_reset": test_reset_access();
       default: fail("unknown test");
     endcase
 
