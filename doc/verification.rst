@@ -372,12 +372,13 @@ Testbenches
        interrupt set meeting its clear. ``unit_memctl_regs_reset`` and
        ``unit_memctl_regs_reset_edge`` reset the register file for 1, 2 and
        3 cycles with ``BOOT_CTRL`` and ``MARCH_LEN`` away from their reset
-       values. At the last reset edge there is a packet write, an APB write,
-       or both at once, each dropped at that edge as by a master reset with
-       the hub, and none may be answered. An APB write that is held from the
+       values. At the last reset edge there is no access, a packet write, an
+       APB write, or both at once, each dropped at that edge as by a master
+       reset with the hub, and none may be answered. An APB write that is held from the
        first reset edge on, as by a master outside the hub, must be answered
        after the release and take effect. The registers must read their
-       reset values otherwise.
+       reset values otherwise. The ``sva_memctl_regs*`` entries run the same
+       tests with the register file's formal properties bound in.
    * - ``tb_sbr_tester``
      - the tester model against two link ports
      - Self-test of the tester model: every outcome both ways, lost and

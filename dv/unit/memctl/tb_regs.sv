@@ -352,6 +352,7 @@ module tb_regs
 
   // kinds of access at the last reset edge
   typedef enum int {
+    AT_RESET_NONE,
     AT_RESET_PACKET,
     AT_RESET_APB,
     AT_RESET_BOTH,
@@ -374,7 +375,7 @@ module tb_regs
         apb_addr   = reg_addr_t'(MARCH_LEN >> 2);
         apb_wdata  = 32'd3;
       end
-      if (count == cycles && kind != AT_RESET_APB_HELD) begin
+      if (count == cycles && kind != AT_RESET_APB_HELD && kind != AT_RESET_NONE) begin
         if (kind != AT_RESET_APB) begin
           pkt_req   = 1'b1;
           pkt_write = 1'b1;
@@ -425,7 +426,7 @@ module tb_regs
   // away from their reset values and an access at the last reset edge
   task automatic test_reset_access();
     for (int unsigned cycles = shortest_reset; cycles <= longest_reset; cycles++) begin
-      for (int kind = AT_RESET_PACKET; kind <= AT_RESET_APB_HELD; kind++) begin
+      for (int kind = AT_RESET_NONE; kind <= AT_RESET_APB_HELD; kind++) begin
         expect_write(BOOT_CTRL, 32'h0000_0A31, RSP_OK, "BOOT_CTRL before the reset");
         expect_write(MARCH_LEN, 32'd4, RSP_OK, "MARCH_LEN before the reset");
         reset_with_access(cycles, reset_access_e'(kind));
