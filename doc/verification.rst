@@ -309,6 +309,17 @@ Testbenches
        checkers bound in. ``unit_engine_reset_edge_1`` and ``_4``, and
        ``sva_engine_reset_edge_1`` and ``_4`` with the checkers, run the same
        test with resets of one or of four cycles driven at the clock edge.
+       ``unit_engine_reset_edges`` and ``sva_engine_reset_edges`` give 70
+       one-edge resets at the clock edge, each placed by a sweep of offsets
+       from a stalled or accepted command flit or from an APB setup phase.
+       The last reset edge then
+       meets a stalled command flit, a response request or a link flit held
+       by backpressure, the end of a good packet, a chunk read of the
+       response builder and the push of its answer, the start of a commit
+       and its staging reads, and an APB access phase that the master holds
+       through the reset, alone and against a packet. A read of ID must
+       answer OK after each reset, the APB read must return MARCH_LEN, and
+       the test fails if any of these cases is not met at a reset edge.
    * - ``tb_shift``
      - ``sbr_stage`` and ``sbr_iae_shift``
      - Own segment models and an independent model of the bank bits. Commit

@@ -2656,6 +2656,139 @@ module tb_engine
     if (cmd_q.size() != 0) fail($sformatf("%0d commands without a response", cmd_q.size()));
   endtask
 
+  // cases met by the last reset edge
+  typedef enum int {
+    EDGE_STALLED_FLIT,
+    EDGE_HELD_REQUEST,
+    EDGE_GOOD_END,
+    EDGE_HELD_FLIT,
+    EDGE_STAGE_WAIT,
+    EDGE_CHUNK_PUSH,
+    EDGE_COMMIT_START,
+    EDGE_COMMIT_STAGE,
+    EDGE_APB_ACCESS,
+    EDGE_CASES
+  } edge_case_e;
+
+  int unsigned edge_hits[EDGE_CASES];
+  bit edge_sweep = 0;
+  bit chunk_reads = 0;
+
+  always @(posedge clk) begin
+    if (edge_sweep && !rst_n) begin
+      if (cmd_valid && !cmd_ready) edge_hits[EDGE_STALLED_FLIT]++;
+      if (req_valid && !req_ready) edge_hits[EDGE_HELD_REQUEST]++;
+      if (cmd_valid && cmd_ready && cmd_flit.kind == KIND_END_GOOD && !cmd_no_route)
+        edge_hits[EDGE_GOOD_END]++;
+      if (rsp_valid && !rsp_ready) edge_hits[EDGE_HELD_FLIT]++;
+      if (resp_stage_req && !resp_stage_grant) edge_hits[EDGE_STAGE_WAIT]++;
+      if (chunk_reads && req_valid && req_ready && req_code == RSP_OK)
+        edge_hits[EDGE_CHUNK_PUSH]++;
+      if (commit_start) edge_hits[EDGE_COMMIT_START]++;
+      if (shift_stage_req) edge_hits[EDGE_COMMIT_STAGE]++;
+      if (psel && penable && !pready) edge_hits[EDGE_APB_ACCESS]++;
+    end
+  end
+
+  // a reset low at the next rising edge alone, then a register read
+  task automatic edge_reset();
+    reset_begin();
+    @(posedge clk);
+    reset_change(1'b1);
+    rsp_ready_pct = 100;
+    cmd(OP_REG_READ, 0, seq_expected, {2'b00, REG_ID});
+    drain();
+    expect_last(RSP_OK);
+    if (last_response.words[0] !== id_value()) fail("read of ID after a one-edge reset");
+  endtask
+
+  task automatic test_reset_edges();
+    int unsigned n;
+    string missed;
+    logic [31:0] rdata;
+    pwr_good <= 1'b1;
+    @(posedge clk);
+    reset_hub();
+    edge_sweep = 1;
+
+    // responses held by the link
+    for (int offset = 0; offset < 6; offset++) begin
+      rsp_ready_pct = (offset < 3) ? 0 : 30;
+      repeat (12) queue_packet(make_cmd(OP_PING, 0, 8'($urandom), 12'h0));
+      n = 0;
+      while (!(cmd_valid && !cmd_ready) && n++ < 1000) @(posedge clk);
+      if (n >= 1000) fail("command stream never stalled");
+      repeat (offset) @(posedge clk);
+      edge_reset();
+    end
+
+    // the end of a good packet
+    for (int length = 0; length <= 8; length += 4) begin
+      for (int offset = 0; offset <= length + 1; offset++) begin
+        if (length == 8) shift_load(0, 0);
+        else if (length == 4) cmd(OP_REG_WRITE, 1, seq_expected, {2'b00, REG_IRQ_ENABLE}, 32'h5);
+        else cmd(OP_REG_READ, 0, seq_expected, {2'b00, REG_MARCH_LEN});
+        @(posedge clk iff (cmd_valid && cmd_ready && cmd_flit.kind == KIND_HEAD));
+        repeat (offset) @(posedge clk);
+        edge_reset();
+      end
+    end
+
+    // reads of a captured chunk
+    for (int offset = 0; offset < 14; offset++) begin
+      load_chunks(1, 1);
+      shift_commit(1, 2, 64, 1);
+      drain();
+      expect_last(RSP_OK);
+      commit_idle();
+      rsp_ready_pct = (offset % 2 == 0) ? 100 : 50;
+      chunk_reads = 1;
+      shift_read(1, 0);
+      @(posedge clk iff (cmd_valid && cmd_ready && cmd_flit.kind == KIND_END_GOOD));
+      repeat (offset) @(posedge clk);
+      edge_reset();
+      chunk_reads = 0;
+    end
+
+    // commit start and shift
+    for (int offset = 0; offset < 24; offset++) begin
+      load_chunks(0, 1);
+      shift_commit(0, 3, 64);
+      @(posedge clk iff (cmd_valid && cmd_ready && cmd_flit.kind == KIND_END_GOOD));
+      repeat (offset) @(posedge clk);
+      edge_reset();
+      commit_idle();
+    end
+
+    // apb access phase held through the reset, alone and against a packet
+    for (int offset = 0; offset < 8; offset++) begin
+      fork
+        apb_read_reg(REG_MARCH_LEN, rdata);
+        begin
+          if (offset >= 4) cmd(OP_REG_READ, 0, seq_expected, {2'b00, REG_IRQ_ENABLE});
+          @(posedge clk);
+          repeat (offset % 4) @(posedge clk);
+          edge_reset();
+        end
+      join
+      if (rdata !== 32'(MARCH_C_MINUS_LEN))
+        fail($sformatf("apb read of MARCH_LEN across a one-edge reset gave %08h", rdata));
+      drain();
+    end
+
+    edge_sweep = 0;
+    missed = "";
+    for (int i = 0; i < EDGE_CASES; i++) begin
+      edge_case_e which = edge_case_e'(i);
+      $display("reset edges at %s: %0d", which.name(), edge_hits[i]);
+      if (edge_hits[i] == 0) missed = {missed, " ", which.name()};
+    end
+    if (missed != "") fail({"no reset edge at", missed});
+    if (pkt_acc_q.size() != 0) fail($sformatf("%0d register accesses left over", pkt_acc_q.size()));
+    if (apb_pred_q.size() != 0) fail("apb predictions left over");
+    if (cmd_q.size() != 0) fail($sformatf("%0d commands without a response", cmd_q.size()));
+  endtask
+
   int unsigned sent = 0;
 
   task automatic test_random();
@@ -2744,7 +2877,14 @@ module tb_engine
     record_row_in = '0;
     engine_reset();
 
-    if ($value$plusargs("test=%s", test_name) && test_name == "unit_engine_reset_short") begin
+    if ($value$plusargs("test=%s", test_name) && test_name == "unit_engine_reset_edges") begin
+      progress("one-edge resets");
+      test_reset_edges();
+      $display("responses %0d, dropped %0d, apb grants %0d", responses, dropped, apb_grants);
+      $display("PASS %s", test_name);
+      reported = 1;
+      $finish;
+    end else if (test_name == "unit_engine_reset_short") begin
       progress("short resets");
       test_reset_short();
       $display("responses %0d, dropped %0d, apb grants %0d", responses, dropped, apb_grants);
