@@ -335,7 +335,13 @@ Testbenches
        the cut bank start in the first cycle after each reset.
        ``unit_shift_reset_edge_1`` and ``_4`` and their ``sva_shift_*``
        counterparts run the test with resets of one or of four cycles driven
-       at the clock edge, at the same shifts.
+       at the clock edge, at the same shifts. ``unit_shift_reset_edges`` and
+       ``sva_shift_reset_edges`` give one-edge resets at the clock edge with
+       a start offered at the reset edge in each bank, which must have no
+       effect, and at the select cycle and shifts 1 to 39 of a commit, which
+       covers its staging reads of the first two words. Every bank and
+       segment is checked afterwards, and the test fails unless a start and
+       a staging request each met a reset edge.
    * - ``tb_bist``
      - ``sbr_bist``
      - SRAM models behind the test bus contract with stuck-at, transition and

@@ -808,6 +808,60 @@ module tb_shift
     end
   endtask
 
+  // one-edge resets released at the edge, first with a start offered at the
+  // reset edge, then at the select cycle and each shift of the first two words
+  int unsigned edge_starts = 0;
+  int unsigned edge_ram_requests = 0;
+  bit edge_sweep = 0;
+
+  always @(posedge clk) begin
+    if (edge_sweep && !rst_n) begin
+      if (start) edge_starts++;
+      if (shift_req) edge_ram_requests++;
+    end
+  end
+
+  task automatic test_reset_edges();
+    edge_sweep = 1;
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      bit bank = 1'(k);
+      if (!ref_bank_known[bank]) load_bank(bank);
+      @(posedge clk);
+      rst_n <= 1'b0;
+      @(negedge clk);
+      start <= 1'b1;
+      start_bank <= bank;
+      start_seg <= ARG_SEG_W'(20 + k);
+      start_length <= SHIFT_LEN_W'(100);
+      start_capture <= bank;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      @(negedge clk);
+      start <= 1'b0;
+      repeat (3) begin
+        @(negedge clk);
+        if (busy || seg_sel != '0) fail("start at the reset edge took effect");
+      end
+      commit(bank, 20 + k, 100, bank);
+      check_bank(bank);
+    end
+
+    for (int shifts = 0; shifts < 40; shifts++) begin
+      bit bank = 1'(shifts % 2);
+      reset_during_commit(bank, 22 + shifts % 4, 4096, shifts, 1);
+    end
+    for (int k = 0; k < NUM_BANKS; k++) begin
+      commit(1'(k), 26, 70, 0);
+      check_bank(1'(k));
+    end
+
+    edge_sweep = 0;
+    $display("reset edges with a start %0d, with a ram request %0d", edge_starts,
+             edge_ram_requests);
+    if (edge_starts == 0 || edge_ram_requests == 0)
+      fail("the sweep missed a start or a ram request at the reset edge");
+  endtask
+
   task automatic test_random();
     for (int i = 0; i < 60; i++) begin
       bit bank;
@@ -858,6 +912,7 @@ module tb_shift
     else if (test_name == "unit_shift_reset") test_reset();
     else if (test_name == "unit_shift_reset_short") test_reset_short();
     else if (test_name == "unit_shift_random") test_random();
+    else if (test_name == "unit_shift_reset_edges") test_reset_edges();
     else fail($sformatf("unknown test %s", test_name));
 
     repeat (5) @(negedge clk);
