@@ -676,6 +676,14 @@ with ``+reset_at_edge`` as described under `Testbenches`_.
        assertion may fail at the first edge after a reset.
        ``sva_lbist_reset_edge_1`` runs the resets of one edge with the
        checker bound in
+   * - ``unit_lbist_reset_refused_1``, ``_edge_1``
+     - resets of one edge, released 0.5 ns after the edge and at the edge,
+       whose edge is the update of a WRITE, START_BIST or START_SCAN that
+       would be refused. Each op meets a run and SCAN (BUSY), and the domain
+       asleep with either power input low (NO_POWER). Further resets fall on
+       the update of a NOP naming each field but SEED, the unassigned fields
+       included. The op must not be taken, every field is read back after
+       each reset as in ``unit_lbist_reset_short_1``, and a whole run follows
    * - ``unit_lbist_random_1`` to ``_3``
      - 200 random actions each: writes of any field and value, starts, STOP,
        EXIT, NOP and unassigned ops at random cycles, patterns of random

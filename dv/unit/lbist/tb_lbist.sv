@@ -1420,6 +1420,14 @@ module tb_lbist
   end
 
   initial begin
+    wait (started);
+    if (test_name == "unit_lbist_reset_refused") begin
+      test_reset_refused();
+      finished = 1'b1;
+    end
+  end
+
+  initial begin
     int unsigned seed;
     string names[$] = '{
         "unit_lbist_reset_values",
@@ -1439,6 +1447,7 @@ module tb_lbist
         "unit_lbist_reset_first",
         "unit_lbist_reset_data",
         "unit_lbist_reset_short",
+        "unit_lbist_reset_refused",
         "unit_lbist_random"
     };
     names = {names, cover_names};

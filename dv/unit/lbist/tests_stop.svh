@@ -391,9 +391,10 @@ task automatic short_reset(longint x);
 endtask
 
 // an op whose update lands offset cycles before the first reset edge
-task automatic op_then_reset(int unsigned op, longint offset);
+task automatic op_then_reset(int unsigned op, longint offset,
+                             int unsigned field = LBM_FIELD_PATTERNS);
   longint select = cycle + 5;
-  void'(ctl_push(op, LBM_FIELD_PATTERNS, 32'd5, 1'b1, select, -1));
+  void'(ctl_push(op, field, 32'd5, 1'b1, select, -1));
   short_reset(select + CTL_BITS + 2 + offset);
 endtask
 
@@ -497,6 +498,42 @@ task automatic test_reset_short();
   ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
   set_power(1'b1, 1'b0, 1'b0, run_shifts[30] - 2);
   short_reset(power_fell + 2);
+
+  // a whole run afterwards
+  stop_config();
+  ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+  wait_until(run_done + 2);
+  read_results();
+  model_check_signature();
+endtask
+
+// resets on the update of an op refused as BUSY or NO_POWER, and of a NOP naming each field
+task automatic test_reset_refused();
+  int unsigned ops[3] = '{LBM_OP_WRITE, LBM_OP_START_BIST, LBM_OP_START_SCAN};
+  if ($value$plusargs("reset_edges=%d", reset_edges))
+    note($sformatf("resets of %0d edges", reset_edges));
+  start_up(24, 31);
+
+  // busy
+  foreach (ops[i]) begin
+    stop_config();
+    ctl_op(LBM_OP_START_BIST, LBM_FIELD_SIGNATURE, '0);
+    op_then_reset(ops[i], 0);
+    stop_config();
+    ctl_op(LBM_OP_START_SCAN, LBM_FIELD_STATUS, '0);
+    op_then_reset(ops[i], 0);
+  end
+
+  // domain not awake
+  foreach (ops[i]) begin
+    stop_config();
+    if (i == 1) set_power(1'b0, 1'b1);
+    else set_power(1'b1, 1'b0);
+    op_then_reset(ops[i], 0);
+  end
+
+  // read field
+  for (int unsigned field = 1; field < NUM_FIELDS; field++) op_then_reset(LBM_OP_NOP, 0, field);
 
   // a whole run afterwards
   stop_config();
