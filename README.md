@@ -118,7 +118,7 @@ needs Verilator, slang, Python 3, SymbiYosys and the tools listed in
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the three shipped hub builds and on the logic BIST companion at 32, 40, 1 and 64 chains |
 | `make elab` | structural check of the default build and of the companion's four builds: no latch, loop, undriven or multiply driven net |
-| `make test` | the 365 entries of `dv/tests/cases/regression.list` in 580 runs: unit, companion, link port and checker tests under both simulators, and the 150 chain tests under the second simulator from a random start of the hubs and companions, some of them again from unknown values (see `doc/verification.rst`) |
+| `make test` | the 380 entries of `dv/tests/cases/regression.list` in 610 runs: unit, companion, link port and checker tests under both simulators, and the 150 chain tests under the second simulator from a random start of the hubs and companions, some of them again from unknown values (see `doc/verification.rst`) |
 | `make synth` | synthesis at the slow ASAP7 corner, 2,083 ps, of the default build (`make synth-top`) and of the logic BIST companion at 32 chains with its own constraints (`make synth-lbist`) |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test |
 | `make coverage` | line and branch coverage of `rtl/` over the regression in the open simulator (every chain test, the compressed scan tests included, from a random start), and the cover points of the test plan, every point of the companion's required |
@@ -153,7 +153,7 @@ Figures of this release, each from the make target named.
 | formal proofs | pass | 16 jobs pass, all full proofs, among them the credit counter by k-induction, the CRC rule on the receive path, the send path and the command engine, and five jobs of the companion at 2 chains over every field value (capture window, scan enable and clock, data segment busy, power abort at its exact cycle, configuration writes) | `make formal` |
 | mutants killed | all, at most two waived | 62 rows (11 of them in the companion): 61 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
 
-`make test` makes 580 runs: the 215 unit, companion, link port and checker
+`make test` makes 610 runs: the 230 unit, companion, link port and checker
 tests under both simulators, and the 150 chain tests under the second one with
 the hubs and companions started from random values, the bring-up and the hub
 reset tests there again from unknown values. A full `.ci/run` on a clean clone
