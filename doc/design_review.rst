@@ -173,7 +173,7 @@ Defects found in the RTL
      - A hub with its wake acknowledged is reset for one cycle. At the next edge ``assert_ack_fall`` compares the acknowledge with its value from before the reset edge, finds a fall with the request and power still high, and stops a simulation with assertions on. When the reset is released by a nonblocking assignment at its last edge, as a reset synchronizer does, a simulator can also read ``disable iff`` as already released at that edge, start an attempt there with the values from before it and check it against the reset values one edge later. Properties of the line encoder, router, response merge, sequencer, register file, APB slave, command engine, response builder, commit engine, staging store and companion, and of the checkers of the credit counter, receive buffer, router, merge, command engine, register file and staging store, failed in that way.
      - medium
      - The acknowledge check accepts a reset as a cause of the fall. Every property that spans edges has ``i_rst_n`` at the head of its antecedent, and the few single-edge checks of outputs that the reset holds low accept a low ``i_rst_n``. Only simulation code changed, and the synthesized netlists are unchanged.
-     - ``chain_mem_reset_awake_hub0`` to ``_hub2``, ``chain_mem_reset_short_hub0`` to ``_hub2``, the ``*_reset_short`` and ``*_reset_edge_*`` unit entries, ``unit_rx_fifo_reset_*``, ``unit_credit_reset_*``, ``unit_router_reset_*``, ``link_reset_one_*``, ``link_reset_pulses_*``, ``unit_lbist_reset_short_*``, ``unit_lbist_reset_edge_*`` and their ``sva_*`` entries
+     - ``chain_mem_reset_awake_hub0`` to ``_hub2``, ``chain_mem_reset_short_hub0`` to ``_hub2``, the ``*_reset_short`` and ``*_reset_edge_*`` unit entries, ``unit_rx_fifo_reset_*``, ``unit_credit_reset_*``, ``unit_router_reset_*``, ``link_reset_one_*``, ``link_reset_pulses_*``, ``unit_memctl_reset_power``, ``unit_memctl_reset_expiry``, ``unit_memctl_regs_reset*``, ``unit_engine_reset_edges``, ``unit_shift_reset_edges``, ``unit_lbist_reset_short_*``, ``unit_lbist_reset_edge_*``, ``unit_lbist_reset_refused_*``, the ``chain_*_at_edge`` entries, and their ``sva_*`` entries
 
 Review of the logic BIST companion
 ----------------------------------
