@@ -1957,18 +1957,15 @@ driver runs each test on one thread, so the machine runs as many jobs as it
 has cores. Run alone, the runner sets up a jobserver of its own with ``JOBS``
 slots.
 
-A full ``.ci/run`` on a clean clone of release 1.1 took 2,194 s on eight
-cores, against 40 minutes for release 1.0 with the companion added, while it
-now also runs the compressed scan chain tests in the open simulator and the
-companion's new unit, checker and proof jobs. Its 514 runs took 11,775 s of
-summed run time: the 106 chain runs of the open simulator 9,413 s (the eleven
-compressed scan tests 3,655 s of it, ``chain_scan_lb3_hub2`` alone 888 s),
-its 142 other runs 630 s, and the 266 runs of the second simulator 1,732 s.
-Its 60 builds took 3,220 s. The open simulator's chain runs take about eight
-times as long as the same runs in the second simulator, so they set the
-length of the run, which stays above the half hour that the requirements aim
-at. A second run on the release commit, ordered by the run-time table
-rewritten from the first, took 2,253 s.
+A full ``.ci/run`` on a clean clone of this tree took 1,520 s on eight
+cores. Its 736 runs took 7,936 s of summed run time: the 126 chain runs of
+the open simulator 5,784 s, its 230 other runs 608 s, and the 380 runs of the
+second simulator 1,545 s. Its 62 builds took 2,221 s, the chain testbench's
+coverage build 310 s of it. A chain run of the open simulator takes about five
+times as long as one of the second simulator, so those runs set the length of
+the run. The two runs of release 1.1, with 514 runs, took 2,194 s and 2,253 s,
+and its chain testbench's coverage build 495 s. The scheduling of the run has
+not changed since.
 
 The runner starts the longest path to the end first. A build counts its own
 time and that of the longest run that waits for it, and a run its own time.

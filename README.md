@@ -157,9 +157,9 @@ Figures of this release, each from the make target named.
 tests under both simulators, and the 150 chain tests under the second one with
 the hubs and companions started from random values, the bring-up and the hub
 reset tests there again from unknown values. A full `.ci/run` on a clean clone
-took 37 minutes (2,194 s, and 2,253 s on the release commit with the run-time
-table rewritten from the first run) on eight cores, against 40 minutes for release 1.0 with the
-companion added (see `doc/verification.rst` for how the run is scheduled).
+of this tree took 1,520 s (25 minutes) on eight cores, with 736 runs, against
+2,194 s and 2,253 s for release 1.1 (see `doc/verification.rst` for how the
+run is scheduled).
 
 Layout of the default build and of the companion at 32 chains at 2,083 ps
 (`make pnr`, with the WC and BC corners of the stock ASAP7 platform), each from
@@ -229,7 +229,7 @@ Flip-flops by unit in the default build (`make synth`):
 | the formal jobs of the companion read a copy of `sbr_lbist_ctrl.sv` with `$onehot(x)` written as `($countones(x) == 1)` | the formal front end takes no `$onehot`; the copy is made by `dv/formal/formal.mk` |
 | after a STOP, EXIT or power abort in a window, a start within S cycles can raise `o_scan_en` fewer than S settle cycles after the last pulse | the specification gives settle cycles inside a window only, so the formal settle check leaves out the cycles after a STOP, EXIT or abort (`doc/formal.rst`) |
 | the chain testbench's served compressed scan steps are not reentrant, and its control commits reach the model at their own cycle | no test calls one step from two processes at once, and no control commit lands while the model has run ahead to the end of a data window; neither is checked |
-| a full `.ci/run` takes 37 minutes on eight cores, above the half hour that the requirements aim at | the open simulator's chain runs take about eight times the second simulator's time for the same test and are about four fifths of the run's CPU time, and the compressed scan tests added there in this release cost about an hour of CPU time (`doc/verification.rst`); two attempts were made, the scheduling of the run and its order from measured times, best 2,194 s (`.ci/run`) |
+| the time of a full `.ci/run` on eight cores varies with the machine around the half hour that the requirements aim at: 2,194 s and 2,253 s for release 1.1, 1,520 s for this tree with more tests | the open simulator's chain runs take about eight times the second simulator's time for the same test and are most of the run's CPU time (`doc/verification.rst`); the run's scheduling was not changed since release 1.1 (`.ci/run`) |
 | `chain_scan_lb3_hub2` took 888 s in the open simulator's coverage build during `.ci/run`, so the runner's wall-clock limit of a coverage run was raised from 900 s to 1,800 s | the limit only guards against a hang; the test's own limit is its cycle watchdog, which is unchanged |
 | the order of a clean run in `.ci/run` comes from `dv/tests/run_times.tsv`, which holds the second simulator's times; the open simulator's entries take those or the size of their sources | written by `make run-times` from the runners' own times; it orders the run and changes no result |
 | the sequencer's `assert_stop_pulse` fails when `i_wake_req` falls one cycle before `i_pwr_good` | each fall raises the stop for one cycle, so it is high in two cycles in a row. The engines read the stop as a level and are already stopped in its second cycle, so by a reading of the RTL only the assertion is affected. It was seen in a scratch random test of the sequencer and repair units, and no regression test drops the two inputs one cycle apart |
