@@ -203,6 +203,10 @@ module fv_seq
   logic       wake_q;
   logic       pwr_q;
   logic       ack_q;
+  logic       power_fall;
+  logic       fall_q;
+  logic       stop_q;
+  logic [1:0] stop_run_r;
   logic       off_r;
   logic       off_active_r;
   logic [2:0] since_off_r;
@@ -210,6 +214,7 @@ module fv_seq
   logic       expired_run_r;
 
   assign power_ok = wake_req && pwr_good;
+  assign power_fall = wake_q && !wake_req || pwr_q && !pwr_good;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -217,6 +222,9 @@ module fv_seq
       wake_q        <= 1'b0;
       pwr_q         <= 1'b0;
       ack_q         <= 1'b0;
+      fall_q        <= 1'b0;
+      stop_q        <= 1'b0;
+      stop_run_r    <= '0;
       off_r         <= 1'b0;
       off_active_r  <= 1'b0;
       since_off_r   <= '0;
@@ -227,6 +235,13 @@ module fv_seq
       wake_q  <= wake_req;
       pwr_q   <= pwr_good;
       ack_q   <= wake_ack;
+      fall_q  <= power_fall;
+      stop_q  <= stop;
+      if (!stop) begin
+        stop_run_r <= '0;
+      end else if (stop_run_r != '1) begin
+        stop_run_r <= stop_run_r + 1'b1;
+      end
       if (power_ok) begin
         off_r <= 1'b0;
       end else if (power_q) begin
@@ -285,6 +300,10 @@ module fv_seq
       a_off_no_update : assert (!(off_r && since_off_r >= 3'd1) || !rep_update);
       a_off_no_record : assert (!off_r || !record_write && !record_copy);
 
+      // one stop cycle per fall of a power input
+      a_stop_once : assert (!(stop_q && !fall_q) || !stop);
+      a_stop_after_fall : assert (!stop || fall_q);
+
       // record and watchdog
       a_record_final : assert (!record_write || all_final);
       a_record_not_expired : assert (!record_write || !expired_run_r);
@@ -303,6 +322,8 @@ module fv_seq
       c_off_in_pass : cover (off_r && stop && bist_busy);
       c_update_at_off : cover (off_r && since_off_r == 3'd0 && rep_update);
       c_rerun_while_ready : cover (start_run && mem_ready && wake_ack);
+      c_stop_twice : cover (stop_run_r == 2'd1 && stop);
+      c_stop_thrice : cover (stop_run_r == 2'd2 && stop);
     end
   end
 

@@ -28,6 +28,7 @@ module fv_seq_sva
   logic       wake_q;
   logic       pwr_q;
   logic       ack_q;
+  logic       power_fall;
   logic       bist_busy_q;
   logic       off_r;
   logic       off_active_r;
@@ -39,6 +40,7 @@ module fv_seq_sva
   logic       off_settled;
 
   assign power_ok = i_wake_req && i_pwr_good;
+  assign power_fall = wake_q && !i_wake_req || pwr_q && !i_pwr_good;
   assign off_settled = off_r && since_off_r >= 3'(STOP_CYCLES);
 
   always_comb begin
@@ -124,6 +126,14 @@ module fv_seq_sva
 
   a_off_no_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !off_r || !o_record_write && !o_record_copy);
+
+  // one stop cycle per fall of a power input
+  a_stop_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rst_n && o_stop && !power_fall |=> !o_stop);
+
+  a_stop_after_fall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !power_fall |=> !o_stop);
 
   // record and watchdog
   a_record_final :
