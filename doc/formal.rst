@@ -243,6 +243,10 @@ The stop bound is checked at the sequencer's inputs, after the two synchronizer 
      - no chain update pulse from the second cycle after the request, and no record write or record copy while power is off
    * - ``a_record_final``, ``a_record_not_expired``, ``a_timeout_running``
      - the record is written only from final live states and never in a run that expired, and expiry is reported only while running
+   * - ``a_stop_once``, ``a_stop_after_fall``
+     - the stop is high only in the cycle after a fall of wake request or power good, and a stop cycle is followed by a low stop unless one of them fell in it, so falls one cycle apart give one stop cycle each
+
+The stop term of a run or ready state without power never raises the stop alone, because those states are entered only with power ok, so the first cycle without power in them is a fall. The cover points reach two stop cycles in a row (``c_stop_twice``) and three (``c_stop_thrice``), where power good falls, rises while the request falls, and falls again.
 
 A chain update can still fall in the cycle after the request, because the chain engine decided it one cycle before the stop pulse reached it (``c_update_at_off``). That operation had already passed its check, so the update is not one caused by the stop.
 
