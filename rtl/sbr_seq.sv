@@ -360,8 +360,9 @@ module sbr_seq
     assume property (@(posedge i_clk) disable iff (!i_rst_n) i_record_row[i] < 2 ** ROW_W);
   end
 
+  // one stop cycle per fall of a power input, so falls one cycle apart give two
   assert_stop_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stop |=> !o_stop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stop && !power_fall |=> !o_stop);
 
   assert_timeout_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_timeout |=> !o_timeout);
