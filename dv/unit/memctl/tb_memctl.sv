@@ -433,6 +433,104 @@ module tb_memctl
     wake_req_prev <= wake_req;
   end
 
+  // power-off rules at the synchronizer inputs, for the tests that move both inputs.
+  // An update pulse or record write up to 3 cycles after a change is allowed,
+  // because the hub cannot see the change before it leaves the synchronizer.
+  localparam int unsigned SEEN_AGE = 4;
+
+  typedef struct packed {
+    logic [31:0] start;
+    logic        low_seen;
+    logic        idle_seen;
+  } fall_t;
+
+  bit spec_watch = 0;
+  bit power_in_prev = 0;
+  int unsigned off_cycles = 0;
+  fall_t falls[$];
+  logic [NUM_MEMS-1:0][2:0] seen_state;
+  logic [NUM_MEMS-1:0][ROW_FIELD_W-1:0] seen_row;
+  logic [NUM_MEMS-1:0] seen_timeout;
+  logic spec_ready_prev = 1'b0;
+  logic spec_ack_prev = 1'b0;
+
+  always @(posedge clk) begin
+    bit power_in;
+    fall_t fall;
+    power_in = wake_async && pwr_async;
+    if (!rst_n) begin
+      off_cycles = 0;
+      falls.delete();
+    end else begin
+      if (power_in) off_cycles = 0;
+      else off_cycles++;
+      if (power_in_prev && !power_in) begin
+        fall = '0;
+        fall.start = cycle;
+        falls.push_back(fall);
+      end
+
+      // states once the hub has seen the change
+      if (off_cycles == SEEN_AGE + 1) begin
+        seen_state   = live_state;
+        seen_row     = live_row;
+        seen_timeout = live_timeout;
+      end
+
+      if (spec_watch) begin
+        if (off_cycles > SEEN_AGE) begin
+          if (rep_update || record_write) fail("update pulse or record write with the power off");
+          if (bist_start || chain_start || live_clear) fail("engine started with the power off");
+        end
+        if (off_cycles == ABORT_CYCLES + 1) checks++;
+        if (off_cycles > ABORT_CYCLES) begin
+          if (bist_busy || chain_busy || rep_shift || running || mem_ready || wake_ack) begin
+            fail("not quiet with the power off past the bound");
+          end
+          for (int i = 0; i < int'(NUM_MEMS); i++) begin
+            if (is_final(seen_state[i])) begin
+              if (live_state[i] != seen_state[i] || live_row[i] != seen_row[i]
+                  || live_timeout[i] != seen_timeout[i])
+                fail($sformatf("final live %0d changed with the power off", i));
+            end else if (live_state[i] != MEM_NOT_RUN || live_row[i] != '0 || live_timeout[i]) begin
+              fail($sformatf(
+                   "unfinished live %0d is state %0d row %0d timeout %0d with the power off",
+                   i,
+                   live_state[i],
+                   live_row[i],
+                   live_timeout[i]
+                   ));
+            end
+          end
+        end
+
+        // every fall, even when the power returns inside the bound
+        foreach (falls[f]) begin
+          int unsigned age;
+          age = cycle - falls[f].start;
+          if (age >= SEEN_AGE && (rep_update || record_write)) begin
+            fail($sformatf("update pulse or record write %0d cycles after a power fall", age));
+          end
+          if (!mem_ready && !wake_ack) falls[f].low_seen = 1;
+          if (!bist_busy && !chain_busy && !rep_shift) falls[f].idle_seen = 1;
+          if (age == ABORT_CYCLES) begin
+            checks++;
+            if (!falls[f].low_seen) fail("memory ready or acknowledge high through a power-off bound");
+            if (!falls[f].idle_seen) fail("an engine busy through a power-off bound");
+          end
+        end
+
+        if (mem_ready && !spec_ready_prev && !wake_ack) fail("memory ready rose without the acknowledge");
+        if (wake_ack && !spec_ack_prev && !(mem_ready && !spec_ready_prev))
+          fail("acknowledge rose without memory ready");
+      end
+      while (falls.size() != 0 && cycle - falls[0].start >= ABORT_CYCLES) void'(falls.pop_front());
+    end
+    power_in_prev = power_in;
+    spec_ready_prev <= mem_ready;
+    spec_ack_prev <= wake_ack;
+  end
+
   // expected results of a boot
   logic [2:0] exp_state[NUM_MEMS];
   int exp_row[NUM_MEMS];
@@ -583,6 +681,21 @@ module tb_memctl
     @(negedge clk);
   endtask
 
+  // gives up early once memory is ready, since the run is then past the state
+  task automatic reach_state(seq_state_e state, int unsigned cycles, output bit reached);
+    int unsigned limit;
+    limit   = cycle + cycles;
+    reached = 0;
+    while (cycle < limit) begin
+      @(posedge clk);
+      if (status[2:0] == state) begin
+        reached = 1;
+        return;
+      end
+      if (mem_ready) return;
+    end
+  endtask
+
   task automatic wait_state(seq_state_e state, output bit reached);
     int unsigned limit;
     limit   = cycle + READY_LIMIT;
@@ -596,23 +709,58 @@ module tb_memctl
     end
   endtask
 
-  task automatic power_off(bit drop_supply);
-    @(negedge clk);
+  task automatic watch_power_off();
     off_active        = 1;
     off_time          = cycle;
     off_stop_seen     = 0;
     off_snapped       = 0;
     off_record_writes = record_writes;
-    if (drop_supply) pwr_async = 1'b0;
-    else wake_async = 1'b0;
-    repeat (ABORT_CYCLES + 4) @(posedge clk);
-    @(negedge clk);
+  endtask
+
+  task automatic end_power_off();
+    while (cycle < off_time + ABORT_CYCLES + 4) @(negedge clk);
     wake_async = 1'b0;
     pwr_async  = 1'b1;
     repeat (4) @(posedge clk);
     if (status[2:0] != SEQ_IDLE)
       fail($sformatf("sequencer in state %0d after the power-off", status[2:0]));
     off_active = 0;
+  endtask
+
+  task automatic power_off(bit drop_supply);
+    @(negedge clk);
+    watch_power_off();
+    if (drop_supply) pwr_async = 1'b0;
+    else wake_async = 1'b0;
+    end_power_off();
+  endtask
+
+  // falls one cycle apart: request then supply, supply then request, or the
+  // request falling, rising with the supply falling, and falling again
+  task automatic power_off_apart(int pattern);
+    @(negedge clk);
+    watch_power_off();
+    unique case (pattern)
+      0: begin
+        wake_async = 1'b0;
+        @(negedge clk);
+        pwr_async = 1'b0;
+      end
+      1: begin
+        pwr_async = 1'b0;
+        @(negedge clk);
+        wake_async = 1'b0;
+      end
+      default: begin
+        wake_async = 1'b0;
+        @(negedge clk);
+        wake_async = 1'b1;
+        pwr_async  = 1'b0;
+        @(negedge clk);
+        wake_async = 1'b0;
+      end
+    endcase
+    end_power_off();
   endtask
 
   task automatic check_boot();
@@ -1121,6 +1269,122 @@ module tb_memctl
     forced_pass_len = -1;
   endtask
 
+  // both inputs falling one cycle apart in every phase of a run and with memory ready
+  task automatic test_power_apart(int rounds);
+    seq_state_e targets[6];
+    targets = '{
+        SEQ_CHAIN_CLEAR,
+        SEQ_FIRST_PASS,
+        SEQ_REPAIR_CHAIN,
+        SEQ_RERUN,
+        SEQ_RELOAD,
+        SEQ_READY
+    };
+    spec_watch = 1;
+    for (int round = 0; round < rounds; round++) begin
+      for (int pattern = 0; pattern < 3; pattern++) begin
+        foreach (targets[t]) begin
+          bit reached;
+          random_faults(1);
+          fault_count[0] = 1;
+          randomize_chain();
+          write_record(0);
+          boot_reload = targets[t] == SEQ_RELOAD;
+          break_op = -1;
+          clear_counts();
+          wake();
+          if (targets[t] == SEQ_READY) begin
+            wait_ready();
+            repeat ($urandom_range(10)) @(posedge clk);
+          end else begin
+            wait_state(targets[t], reached);
+            if (!reached) fail($sformatf("state %0d not reached", targets[t]));
+            repeat ($urandom_range(30)) @(posedge clk);
+          end
+          @(negedge clk);
+          if (status[2:0] != targets[t]) fail($sformatf("state %0d left before the falls", targets[t]));
+          if (targets[t] == SEQ_READY && (!mem_ready || !wake_ack)) fail("not ready before the falls");
+          power_off_apart(pattern);
+
+          random_faults(0);
+          boot(0, -1);
+          power_off($urandom_range(1));
+        end
+      end
+    end
+    spec_watch = 0;
+  endtask
+
+  // both inputs rise and fall at random times across boots, runs and memory ready
+  task automatic test_power_random(int rounds);
+    seq_state_e targets[10];
+    targets = '{
+        SEQ_CHAIN_CLEAR,
+        SEQ_FIRST_PASS,
+        SEQ_FIRST_PASS,
+        SEQ_REPAIR_CHAIN,
+        SEQ_REPAIR_CHAIN,
+        SEQ_RERUN,
+        SEQ_RERUN,
+        SEQ_RELOAD,
+        SEQ_READY,
+        SEQ_READY
+    };
+    spec_watch = 1;
+    for (int round = 0; round < rounds; round++) begin
+      random_faults(round % 2);
+      if (round % 2 == 0) fault_count[0] = 1;
+      randomize_chain();
+      write_record(($urandom_range(3) == 0) ? 1 + $urandom_range(3) : 0);
+      boot_reload = $urandom_range(2) == 0;
+      break_op = -1;
+      clear_counts();
+
+      for (int move = 0; move < 60; move++) begin
+        int pick;
+        pick = $urandom_range(99);
+
+        // time to the next change
+        if (wake_async && pwr_async && pick < 55) begin
+          bit reached;
+          reach_state(targets[$urandom_range(9)], 3000, reached);
+          @(negedge clk);
+          repeat ($urandom_range(40)) @(negedge clk);
+        end else if (pick < 65) begin
+          repeat ($urandom_range(4)) @(negedge clk);
+        end else if (pick < 85) begin
+          repeat (5 + $urandom_range(55)) @(negedge clk);
+        end else begin
+          repeat (ABORT_CYCLES + $urandom_range(100)) @(negedge clk);
+        end
+
+        // which input changes, or both in the same cycle
+        pick = $urandom_range(99);
+        if (wake_async && pwr_async) begin
+          if (pick < 40) wake_async = 1'b0;
+          else if (pick < 80) pwr_async = 1'b0;
+          else {wake_async, pwr_async} = 2'b00;
+        end else if (wake_async || pwr_async) begin
+          if (pick < 50) {wake_async, pwr_async} = 2'b11;
+          else if (pick < 80) {wake_async, pwr_async} = 2'b00;
+          else {wake_async, pwr_async} = ~{wake_async, pwr_async};
+        end else begin
+          if (pick < 35) wake_async = 1'b1;
+          else if (pick < 70) pwr_async = 1'b1;
+          else {wake_async, pwr_async} = 2'b11;
+        end
+      end
+
+      // a later wake makes a whole run
+      wake();
+      repeat (5 + $urandom_range(50)) @(posedge clk);
+      power_off($urandom_range(1));
+      boot(boot_reload, -1);
+      power_off($urandom_range(1));
+    end
+    spec_watch = 0;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1153,6 +1417,8 @@ module tb_memctl
         test_power(16);
         test_power_at_phase_end();
       end
+      "unit_memctl_power_apart": test_power_apart(2);
+      "unit_memctl_power_random": test_power_random(10);
       "unit_memctl_reset": test_reset(6);
       "unit_memctl_reset_short": test_reset_short();
       "unit_memctl_reset_power": test_reset_at_power_off();
