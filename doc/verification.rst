@@ -382,6 +382,19 @@ Testbenches
        measure the watchdog expiry of a first pass at exponent 7 and then
        place a one-cycle reset at the edge on the expiry and on the edge
        either side of it. A whole boot at the reset exponent must follow.
+       ``unit_memctl_power_apart`` and ``sva_memctl_power_apart`` drop the
+       wake request and the supply one cycle apart at the sequencer's
+       inputs, in both orders. A third pattern lets the request fall, rise
+       as the supply falls, and fall again, which holds the stop for three
+       cycles. Each pattern is given in the chain clear, first pass, repair
+       chain, re-run and reload phases and with memory ready, and a whole
+       boot must follow. ``unit_memctl_power_random_1`` to ``_3`` and their
+       ``sva_memctl_*`` counterparts change both inputs at random times,
+       with 0 to 4 cycles between changes, across boots, runs and memory
+       ready, and end each round with a checked boot. In both tests a
+       monitor applies the rules of "Boot and power sequencing" in the
+       interface specification at the synchronizer inputs to every fall,
+       also when the power returns within the bound.
    * - ``tb_regs``
      - ``sbr_regs``
      - Reset values and refusal rules of the register map, a packet access
