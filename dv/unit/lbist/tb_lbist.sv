@@ -1427,6 +1427,8 @@ module tb_lbist
     end
   end
 
+  `include "tests_power.svh"
+
   initial begin
     int unsigned seed;
     string names[$] = '{
@@ -1450,7 +1452,7 @@ module tb_lbist
         "unit_lbist_reset_refused",
         "unit_lbist_random"
     };
-    names = {names, cover_names};
+    names = {names, cover_names, power_names};
     if (!$value$plusargs("test=%s", test_name)) test_name = "unit_lbist_reset_values";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     trace = $test$plusargs("trace");
