@@ -752,6 +752,19 @@ with ``+reset_at_edge`` as described under `Testbenches`_.
        three updates are exempt from the testbench's check that keeps
        control updates away from a change of the power inputs, and the model
        predicts them
+   * - ``unit_lbist_power_apart``
+     - the two power inputs falling one cycle apart in either order, with
+       cycle a of the first fall on a generator step, a chain shift and a
+       capture pulse of a run, on a data shift and a capture pulse in
+       compressed scan, and in IDLE with the domain awake. The same places
+       see the first input rise again as the other falls and then fall once
+       more, and a step, a pulse and a data shift see a single-cycle fall of
+       either input. The pins in cycle a must follow the prediction, every
+       output toward the domain must be low from a + 1 to a + 4, and the
+       results and status must read back as predicted. Starts and writes
+       are refused until power returns, and a whole run follows each case.
+       ``sva_lbist_power_apart`` runs the test with the checker
+       ``fv_lbist_sva`` bound in
 
 In the data segment tests the testbench drives commits that the hub would
 refuse, against a high busy bit, to show that the companion ignores them.
