@@ -473,6 +473,8 @@ module sbr_cover_seq
   cover property (@(posedge i_clk) i_rst_n && o_timeout);
   c_power_off_running :
   cover property (@(posedge i_clk) i_rst_n && o_stop && o_running);
+  c_stop_twice :
+  cover property (@(posedge i_clk) i_rst_n && o_stop ##1 o_stop);
   c_start_bit_rerun :
   cover property (@(posedge i_clk) i_rst_n && i_start_run && o_mem_ready);
 endmodule
