@@ -1209,7 +1209,7 @@ module tb_engine
     else rsp_ready <= ($urandom_range(99) < rsp_ready_pct);
   end
 
-  // sequencer stops at random, a one-cycle pulse as the sequencer gives it
+  // sequencer stops in random cycles, consecutive ones included
   always @(negedge clk) begin
     if (stop_noise) stop = rst_n && $urandom_range(999) < 3;
   end
