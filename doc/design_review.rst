@@ -174,6 +174,11 @@ Defects found in the RTL
      - medium
      - The acknowledge check accepts a reset as a cause of the fall. Every property that spans edges has ``i_rst_n`` at the head of its antecedent, and the few single-edge checks of outputs that the reset holds low accept a low ``i_rst_n``. Only simulation code changed, and the synthesized netlists are unchanged.
      - ``chain_mem_reset_awake_hub0`` to ``_hub2``, ``chain_mem_reset_short_hub0`` to ``_hub2``, the ``*_reset_short`` and ``*_reset_edge_*`` unit entries, ``unit_rx_fifo_reset_*``, ``unit_credit_reset_*``, ``unit_router_reset_*``, ``link_reset_one_*``, ``link_reset_pulses_*``, ``unit_memctl_reset_power``, ``unit_memctl_reset_expiry``, ``unit_memctl_regs_reset*``, ``unit_engine_reset_edges``, ``unit_shift_reset_edges``, ``unit_lbist_reset_short_*``, ``unit_lbist_reset_edge_*``, ``unit_lbist_reset_refused_*``, the ``chain_*_at_edge`` entries, and their ``sva_*`` entries
+   * - F4
+     - In a wake, ``i_wake_req`` falls and ``i_pwr_good`` falls one cycle later, or the other way round, during a run or with memory ready. Each fall raises the sequencer's stop for one cycle, so the stop is high in two cycles in a row, and ``assert_stop_pulse`` (one stop cycle at a time) stops a simulation with assertions on. The outputs and registers are as specified.
+     - medium
+     - The property states the rule of the logic: a stop cycle with no new fall of a power input is followed by a low stop. The engines take the stop as a level, so the logic is kept, and the synthesized netlists are unchanged. The sequencer proof checks that every stop cycle follows a fall and that a stop cycle without a new fall ends the stop.
+     - ``chain_mem_falls_apart_hub0`` to ``_hub2``, ``unit_memctl_power_apart``, ``unit_memctl_power_random_1`` to ``_3``, ``unit_lbist_power_apart``, their ``sva_*`` entries, and ``fv_seq``
 
 Review of the logic BIST companion
 ----------------------------------
