@@ -1266,10 +1266,11 @@ of the RTL or the testbenches, is checked without a new layout. ``make synth``
 of the changed tree must write the same netlists as ``make synth`` of the
 release, and ``make synth-eq``, run in the changed tree with ``BUILD`` naming
 the release's build folder, must prove the release's netlists equal to the
-changed RTL. For the reset-edge assertions of this tree (design review F3),
-both netlists of ``make synth`` were byte for byte those of release 1.1, and
-``make synth-eq`` proved the netlists of release 1.1 equal to this RTL, the
-hub in 4 s and the companion in 1 s. The layout was not run again.
+changed RTL. The RTL of this tree differs from release 1.1 only in its
+assertion sections (design review F3 and F4). Both netlists of ``make synth``
+are byte for byte those of release 1.1, and ``make synth-eq`` proved the
+netlists of release 1.1 equal to this RTL, the hub in 4 s and the companion
+in 1 s. The layout was not run again.
 
 The gate-level tests are:
 
@@ -1744,6 +1745,11 @@ says so.
        failure and fallback: ``unit_memctl_reload``. Expiry:
        ``unit_memctl_watchdog``, ``unit_memctl_power``. Power-off: every
        ``unit_memctl`` test. Start bit: ``unit_memctl_boot``
+   * - two stop cycles in a row, from power inputs that fall one cycle
+       apart
+     - ``c_stop_twice`` in ``sbr_seq``
+     - ``unit_memctl_power_apart``, ``unit_memctl_power_random_*``,
+       ``chain_mem_falls_apart_*``
 
 Cover points of the companion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
