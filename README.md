@@ -232,8 +232,9 @@ Flip-flops by unit in the default build (`make synth`):
 | the time of a full `.ci/run` on eight cores varies with the machine around the half hour that the requirements aim at: 2,194 s and 2,253 s for release 1.1, 1,520 s for this tree with more tests | the open simulator's chain runs take about eight times the second simulator's time for the same test and are most of the run's CPU time (`doc/verification.rst`); the run's scheduling was not changed since release 1.1 (`.ci/run`) |
 | `chain_scan_lb3_hub2` took 888 s in the open simulator's coverage build during `.ci/run`, so the runner's wall-clock limit of a coverage run was raised from 900 s to 1,800 s | the limit only guards against a hang; the test's own limit is its cycle watchdog, which is unchanged |
 | the order of a clean run in `.ci/run` comes from `dv/tests/run_times.tsv`, which holds the second simulator's times; the open simulator's entries take those or the size of their sources | written by `make run-times` from the runners' own times; it orders the run and changes no result |
-| the sequencer's `assert_stop_pulse` fails when `i_wake_req` falls one cycle before `i_pwr_good` | each fall raises the stop for one cycle, so it is high in two cycles in a row. The engines read the stop as a level and are already stopped in its second cycle, so by a reading of the RTL only the assertion is affected. It was seen in a scratch random test of the sequencer and repair units, and no regression test drops the two inputs one cycle apart |
 | the chain testbench's checks of the pins in reset (`reset_pins`, and the companion's in `lbist_observe`) start at the second reset edge | a reset of one edge has its pins checked only by the tests that give one (`chain_mem_reset_awake_*`, `chain_mem_reset_short_*`); the link port testbench's `a_reset_quiet` and `a_reset_no_accept` start at the second reset edge as well |
 | after a reset of one or two edges the reset hub's error counters and link interrupt are not predicted | a neighbour can still be sending when so short a reset ends, and the specification does not say what the hub counts then |
 | in `link_reset_pulses_a` and `_b` the line checks for a data bit outside a packet and for two resync markers with the same id are off on the reset port's wire | a reset cuts the symbol on the wire, which is legal; the repeated marker id was decoded in the time step of the reset edge that clears the monitor's previous id, which looks like a race in the monitor and was not analysed further |
 | whether the companion's power synchronizers are cleared by its reset is not specified | the companion's checker assumes they are, while its testbench and model keep the domain awake through a reset, so a start or WRITE whose update falls in the first two cycles after a reset is not tested |
+| the chain testbench's check that the companion's domain outputs are low 64 cycles after a power input fell (`dv/tb/tests_lbist.svh`) does not look at whether the power has come back by then | no test lets the power return and starts the companion inside those 64 cycles; found by reading, not run |
+| the formal jobs of the companion read their copy of `sbr_lbist_ctrl.sv` from `build/formal`, so `make formal` with another `BUILD` fails for them | they fail with a missing file, never pass; `.ci/run` uses the default folder |
