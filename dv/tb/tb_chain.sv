@@ -3328,4 +3328,12 @@ module tb_chain;
     end
   end
 
+  initial begin
+    while (!mem_started) @(mem_started);
+    if (mem_selected.len() == 20 && mem_selected.substr(0, 18) == "mem_falls_apart_hub") begin
+      test_mem_falls_apart(mem_selected.substr(19, 19).atoi());
+      mem_finished = 1'b1;
+    end
+  end
+
 endmodule

@@ -14,6 +14,8 @@
   localparam int unsigned OP_CHECK = 6;
   localparam int unsigned OP_STOP = 7;
   localparam int unsigned OP_SLEEP = 8;
+  localparam int unsigned OP_FALLS_RUN = 9;
+  localparam int unsigned OP_FALLS_READY = 10;
 
   localparam int unsigned STEP_PREDICT = 0;
   localparam int unsigned STEP_STARTED = 1;
@@ -156,6 +158,8 @@
       OP_BOOT: serve_boot(h, mem_req_what[h]);
       OP_CHECK: serve_completed(h, mem_req_what[h]);
       OP_STOP: serve_stop(h, mem_req_phase[h], mem_req_value[h], mem_req_flag[h], mem_req_what[h]);
+      OP_FALLS_RUN: serve_falls_run(h, mem_req_phase[h], mem_req_value[h], mem_req_flag[h], mem_req_what[h]);
+      OP_FALLS_READY: serve_falls_ready(h, mem_req_flag[h], mem_req_what[h]);
       default: serve_sleep(h);
     endcase
     mem_req_ok[h] = ok;
@@ -201,6 +205,15 @@
 
   task automatic mem_sleep(int unsigned h);
     mem_request(h, OP_SLEEP);
+  endtask
+
+  task automatic mem_falls_in_phase(int unsigned h, int unsigned phase, int unsigned delay,
+                                    bit good_first, string what);
+    mem_request(h, OP_FALLS_RUN, delay, phase, good_first, what);
+  endtask
+
+  task automatic mem_falls_ready(int unsigned h, bit good_first, string what);
+    mem_request(h, OP_FALLS_READY, 0, 0, good_first, what);
   endtask
 
   function automatic void power_rerun_start(int unsigned h);
@@ -434,6 +447,80 @@
       serve_wake(h, 1'b0);
       serve_good(h, 1'b1);
     end
+    serve_cycles(h, 16);
+    check_mem_errors(h);
+  endtask
+
+  // Both falls are driven from this one process, so that the second comes exactly one hub edge
+  // after the first. Two requests to the serving process give no such bound.
+  task automatic serve_falls(int unsigned h, bit good_first, string what);
+    longint unsigned first_cycle;
+    if (good_first) serve_good(h, 1'b0);
+    else serve_wake(h, 1'b0);
+    first_cycle = power_cycle(h);
+    if (good_first) serve_wake(h, 1'b0);
+    else serve_good(h, 1'b0);
+    if (power_cycle(h) != first_cycle + 1)
+      fail($sformatf("hub %0d %s: power inputs fell %0d cycles apart", h, what,
+                     power_cycle(h) - first_cycle));
+  endtask
+
+  function automatic void check_falls_pins(int unsigned h, int unsigned updates_before,
+                                           string what);
+    if (pwr_good[h] !== 1'b0 || wake_req[h] !== 1'b0)
+      fail($sformatf("hub %0d %s: i_pwr_good %b i_wake_req %b after the falls", h, what,
+                     pwr_good[h], wake_req[h]));
+    if (mem_ready[h] !== 1'b0 || wake_ack[h] !== 1'b0)
+      fail($sformatf("hub %0d %s: o_mem_ready %b o_wake_ack %b after the falls", h, what,
+                     mem_ready[h], wake_ack[h]));
+    if (power_updates(h) != updates_before)
+      fail($sformatf("hub %0d %s: %0d update pulses after the falls", h, what,
+                     power_updates(h) - updates_before));
+  endfunction
+
+  // both power inputs fall in a phase of a bist run
+  task automatic serve_falls_run(int unsigned h, int unsigned phase, int unsigned delay,
+                                 bit good_first, string what);
+    bit ok;
+    int unsigned updates_before;
+    predict_boot_step(h);
+    model_step(STEP_STARTED, h);
+    serve_wake(h, 1'b1);
+    serve_wait_phase(h, phase, 3 * boot_bound(h), ok);
+    if (!ok) begin
+      fail($sformatf("hub %0d %s: phase %0d never reached (at %0d)", h, what, phase,
+                     power_phase(h)));
+      return;
+    end
+    serve_cycles(h, delay);
+    if (power_phase(h) != phase)
+      fail($sformatf("hub %0d %s: phase left before the falls", h, what));
+    updates_before = power_updates(h);
+    serve_falls(h, good_first, what);
+    serve_cycles(h, 4 * ABORT_CYCLES);
+    model_step(STEP_STOPPED, h);
+    check_falls_pins(h, updates_before, what);
+    check_mem_registers(h, {what, " after the falls"});
+    model_step(STEP_STOP_LATCHES, h, power_updates(h));
+    model_step(STEP_LATCHES, h, 0, {what, " after the falls"});
+    serve_good(h, 1'b1);
+    serve_cycles(h, 16);
+    check_mem_errors(h);
+  endtask
+
+  // both power inputs fall with memory ready: live states, record and latches stay
+  task automatic serve_falls_ready(int unsigned h, bit good_first, string what);
+    int unsigned updates_before = power_updates(h);
+    if (mem_ready[h] !== 1'b1 || wake_ack[h] !== 1'b1)
+      fail($sformatf("hub %0d %s: o_mem_ready %b o_wake_ack %b before the falls", h, what,
+                     mem_ready[h], wake_ack[h]));
+    serve_falls(h, good_first, what);
+    serve_cycles(h, 4 * ABORT_CYCLES);
+    model_step(STEP_OFF, h);
+    check_falls_pins(h, updates_before, what);
+    check_mem_registers(h, {what, " after the falls"});
+    model_step(STEP_LATCHES, h, 0, {what, " after the falls"});
+    serve_good(h, 1'b1);
     serve_cycles(h, 16);
     check_mem_errors(h);
   endtask
@@ -1260,6 +1347,30 @@
     reset_final_checks(h, "after the short resets");
   endtask
 
+  // both power inputs fall one hub cycle apart, in either order, in the first pass and with
+  // memory ready
+  task automatic test_mem_falls_apart(int unsigned h);
+    mem_setup();
+    faults_reset(h);
+    short_boot_program(h);
+    mem_falls_in_phase(h, PHASE_FIRST, pass_floor(h, 1'b0) / 4, 1'b0,
+                       "wake request then power good in the first pass");
+    mem_falls_in_phase(h, PHASE_FIRST, pass_floor(h, 1'b0) / 2, 1'b1,
+                       "power good then wake request in the first pass");
+
+    mem_boot(h, "boot after the falls in the first pass");
+    plan_reset(h);
+    mem_falls_ready(h, 1'b0, "wake request then power good with memory ready");
+    clear_irq(h);
+    mem_boot(h, "boot after the falls with memory ready");
+    plan_reset(h);
+    mem_falls_ready(h, 1'b1, "power good then wake request with memory ready");
+    clear_irq(h);
+
+    mem_boot(h, "boot after every pair of falls");
+    plan_reset(h);
+  endtask
+
   // DR1: repairs from an earlier run or from power-up must not hide the faults
   task automatic test_mem_repair_again();
     bit ok;
@@ -1843,6 +1954,9 @@
       "mem_reset_short_hub0",
       "mem_reset_short_hub1",
       "mem_reset_short_hub2",
+      "mem_falls_apart_hub0",
+      "mem_falls_apart_hub1",
+      "mem_falls_apart_hub2",
       "mem_repair_again",
       "mem_reload_after_off",
       "mem_reload_expiry",
