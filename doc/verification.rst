@@ -382,6 +382,19 @@ Testbenches
        measure the watchdog expiry of a first pass at exponent 7 and then
        place a one-cycle reset at the edge on the expiry and on the edge
        either side of it. A whole boot at the reset exponent must follow.
+       ``unit_memctl_power_apart`` and ``sva_memctl_power_apart`` drop the
+       wake request and the supply one cycle apart at the sequencer's
+       inputs, in both orders. A third pattern lets the request fall, rise
+       as the supply falls, and fall again, which holds the stop for three
+       cycles. Each pattern is given in the chain clear, first pass, repair
+       chain, re-run and reload phases and with memory ready, and a whole
+       boot must follow. ``unit_memctl_power_random_1`` to ``_3`` and their
+       ``sva_memctl_*`` counterparts change both inputs at random times,
+       with 0 to 4 cycles between changes, across boots, runs and memory
+       ready, and end each round with a checked boot. In both tests a
+       monitor applies the rules of "Boot and power sequencing" in the
+       interface specification at the synchronizer inputs to every fall,
+       also when the power returns within the bound.
    * - ``tb_regs``
      - ``sbr_regs``
      - Reset values and refusal rules of the register map, a packet access
@@ -752,6 +765,19 @@ with ``+reset_at_edge`` as described under `Testbenches`_.
        three updates are exempt from the testbench's check that keeps
        control updates away from a change of the power inputs, and the model
        predicts them
+   * - ``unit_lbist_power_apart``
+     - the two power inputs falling one cycle apart in either order, with
+       cycle a of the first fall on a generator step, a chain shift and a
+       capture pulse of a run, on a data shift and a capture pulse in
+       compressed scan, and in IDLE with the domain awake. The same places
+       see the first input rise again as the other falls and then fall once
+       more, and a step, a pulse and a data shift see a single-cycle fall of
+       either input. The pins in cycle a must follow the prediction, every
+       output toward the domain must be low from a + 1 to a + 4, and the
+       results and status must read back as predicted. Starts and writes
+       are refused until power returns, and a whole run follows each case.
+       ``sva_lbist_power_apart`` runs the test with the checker
+       ``fv_lbist_sva`` bound in
 
 In the data segment tests the testbench drives commits that the hub would
 refuse, against a high busy bit, to show that the companion ignores them.
