@@ -1119,6 +1119,15 @@ test with the plusarg and with the start seed of its entry without it.
      - the same checks with every reset at the rising edge. The last reset
        edge is then the edge at which the release is assigned, and no
        assertion may fail at the edge after it.
+   * - ``mem_falls_apart_hub0`` to ``mem_falls_apart_hub2``
+     - the wake request and the supply of one hub falling in consecutive
+       hub cycles, in both orders, in the first pass of a BIST run and with
+       memory ready. After each pair of falls the pins must be quiet within
+       64 cycles, ``o_mem_ready`` and ``o_wake_ack`` low, and the live
+       states, records, interrupts, ``SEQ_STATUS`` and repair latches as the
+       model predicts. A whole boot predicted by the model follows the stops
+       in the first pass and each stop with memory ready. Hub 1 runs with two
+       march elements to save run time.
    * - ``lbist_fields``
      - the companions' control registers through packets: reset values of
        every field, NO_POWER while the domain sleeps, legal and refused
