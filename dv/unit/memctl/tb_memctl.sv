@@ -681,8 +681,9 @@ module tb_memctl
     @(negedge clk);
   endtask
 
-  // gives up early once memory is ready, since the run is then past the state
-  task automatic reach_state(seq_state_e state, int unsigned cycles, output bit reached);
+  // with until_ready it gives up once memory is ready, since the run is then past the state
+  task automatic wait_state(seq_state_e state, output bit reached,
+                            input int unsigned cycles = READY_LIMIT, input bit until_ready = 0);
     int unsigned limit;
     limit   = cycle + cycles;
     reached = 0;
@@ -692,20 +693,7 @@ module tb_memctl
         reached = 1;
         return;
       end
-      if (mem_ready) return;
-    end
-  endtask
-
-  task automatic wait_state(seq_state_e state, output bit reached);
-    int unsigned limit;
-    limit   = cycle + READY_LIMIT;
-    reached = 0;
-    while (cycle < limit) begin
-      @(posedge clk);
-      if (status[2:0] == state) begin
-        reached = 1;
-        return;
-      end
+      if (until_ready && mem_ready) return;
     end
   endtask
 
@@ -1347,7 +1335,7 @@ module tb_memctl
         // time to the next change
         if (wake_async && pwr_async && pick < 55) begin
           bit reached;
-          reach_state(targets[$urandom_range(9)], 3000, reached);
+          wait_state(targets[$urandom_range(9)], reached, 3000, 1'b1);
           @(negedge clk);
           repeat ($urandom_range(40)) @(negedge clk);
         end else if (pick < 65) begin
