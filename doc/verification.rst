@@ -1998,11 +1998,11 @@ driver runs each test on one thread, so the machine runs as many jobs as it
 has cores. Run alone, the runner sets up a jobserver of its own with ``JOBS``
 slots.
 
-A full ``.ci/run`` on a clean clone of this tree took 1,520 s on eight
-cores. Its 736 runs took 7,936 s of summed run time: the 126 chain runs of
-the open simulator 5,784 s, its 230 other runs 608 s, and the 380 runs of the
-second simulator 1,545 s. Its 62 builds took 2,221 s, the chain testbench's
-coverage build 310 s of it. A chain run of the open simulator takes about five
+A full ``.ci/run`` on a clean clone of this tree took 1,648 s on eight
+cores. Its 762 runs took 8,493 s of summed run time: the 129 chain runs of
+the open simulator 6,224 s, its 240 other runs 726 s, and the 393 runs of the
+second simulator 1,543 s. Its 62 builds took 2,463 s, the chain testbench's
+coverage build 387 s of it. A chain run of the open simulator takes about five
 times as long as one of the second simulator, so those runs set the length of
 the run. The two runs of release 1.1, with 514 runs, took 2,194 s and 2,253 s,
 and its chain testbench's coverage build 495 s. The scheduling of the run has

@@ -118,7 +118,7 @@ needs Verilator, slang, Python 3, SymbiYosys and the tools listed in
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the three shipped hub builds and on the logic BIST companion at 32, 40, 1 and 64 chains |
 | `make elab` | structural check of the default build and of the companion's four builds: no latch, loop, undriven or multiply driven net |
-| `make test` | the 380 entries of `dv/tests/cases/regression.list` in 610 runs: unit, companion, link port and checker tests under both simulators, and the 150 chain tests under the second simulator from a random start of the hubs and companions, some of them again from unknown values (see `doc/verification.rst`) |
+| `make test` | the 393 entries of `dv/tests/cases/regression.list` in 633 runs: unit, companion, link port and checker tests under both simulators, and the 153 chain tests under the second simulator from a random start of the hubs and companions, some of them again from unknown values (see `doc/verification.rst`) |
 | `make synth` | synthesis at the slow ASAP7 corner, 2,083 ps, of the default build (`make synth-top`) and of the logic BIST companion at 32 chains with its own constraints (`make synth-lbist`) |
 | `make mutants` | each row of `dv/mutants/mutants.tsv` applied to a copy of `rtl/` and run against its test |
 | `make coverage` | line and branch coverage of `rtl/` over the regression in the open simulator (every chain test, the compressed scan tests included, from a random start), and the cover points of the test plan, every point of the companion's required |
@@ -149,15 +149,15 @@ Figures of this release, each from the make target named.
 | segment pins quiet after a power-off request or a watchdog expiry in mid-commit | within 64 cycles | 5 cycles after power-off, 3 after the expiry | `make test` (`chain_shift_dr5`, `chain_mem_watchdog_commit`) |
 | REG_READ latency from the first START bit to the last END bit | none set | 1,578 cycles through one hop, 2,232 through two, 3,002 through three | `make test` (`chain_latency`) |
 | line and branch coverage of `rtl/`, hub and companion, six exclusions with reasons | 90% or more | 1,713 of 1,713 lines (100.0%), 884 of 886 branches (99.8%), over every unit test and every chain test, the compressed scan tests among them | `make test-coverage` |
-| cover points of the companion | every one reached | 83 of 83 (every op, refusal and order of refusals, both modes, every pulse count, interval, settle value and shift rate, the fold above 32 chains, both mask fields, a STOP in each state and a power abort in each state with test mode high, both in each phase of the sequencer); the hub's 90 points also reached | `make test-coverage` |
+| cover points of the companion | every one reached | 83 of 83 (every op, refusal and order of refusals, both modes, every pulse count, interval, settle value and shift rate, the fold above 32 chains, both mask fields, a STOP in each state and a power abort in each state with test mode high, both in each phase of the sequencer); the hub's 91 points also reached | `make test-coverage` |
 | formal proofs | pass | 16 jobs pass, all full proofs, among them the credit counter by k-induction, the CRC rule on the receive path, the send path and the command engine, and five jobs of the companion at 2 chains over every field value (capture window, scan enable and clock, data segment busy, power abort at its exact cycle, configuration writes) | `make formal` |
 | mutants killed | all, at most two waived | 62 rows (11 of them in the companion): 61 killed, 1 proved equivalent by eqy, none waived | `make mutants` |
 
-`make test` makes 610 runs: the 230 unit, companion, link port and checker
-tests under both simulators, and the 150 chain tests under the second one with
+`make test` makes 633 runs: the 240 unit, companion, link port and checker
+tests under both simulators, and the 153 chain tests under the second one with
 the hubs and companions started from random values, the bring-up and the hub
 reset tests there again from unknown values. A full `.ci/run` on a clean clone
-of this tree took 1,520 s (25 minutes) on eight cores, with 736 runs, against
+of this tree took 1,648 s (27 minutes) on eight cores, with 762 runs, against
 2,194 s and 2,253 s for release 1.1 (see `doc/verification.rst` for how the
 run is scheduled).
 
@@ -229,7 +229,7 @@ Flip-flops by unit in the default build (`make synth`):
 | the formal jobs of the companion read a copy of `sbr_lbist_ctrl.sv` with `$onehot(x)` written as `($countones(x) == 1)` | the formal front end takes no `$onehot`; the copy is made by `dv/formal/formal.mk` |
 | after a STOP, EXIT or power abort in a window, a start within S cycles can raise `o_scan_en` fewer than S settle cycles after the last pulse | the specification gives settle cycles inside a window only, so the formal settle check leaves out the cycles after a STOP, EXIT or abort (`doc/formal.rst`) |
 | the chain testbench's served compressed scan steps are not reentrant, and its control commits reach the model at their own cycle | no test calls one step from two processes at once, and no control commit lands while the model has run ahead to the end of a data window; neither is checked |
-| the time of a full `.ci/run` on eight cores varies with the machine around the half hour that the requirements aim at: 2,194 s and 2,253 s for release 1.1, 1,520 s for this tree with more tests | the open simulator's chain runs take about eight times the second simulator's time for the same test and are most of the run's CPU time (`doc/verification.rst`); the run's scheduling was not changed since release 1.1 (`.ci/run`) |
+| the time of a full `.ci/run` on eight cores varies with the machine around the half hour that the requirements aim at: 2,194 s and 2,253 s for release 1.1, 1,648 s for this tree with more tests | the open simulator's chain runs take about five times the second simulator's time for the same test and are most of the run's CPU time (`doc/verification.rst`); the run's scheduling was not changed since release 1.1 (`.ci/run`) |
 | `chain_scan_lb3_hub2` took 888 s in the open simulator's coverage build during `.ci/run`, so the runner's wall-clock limit of a coverage run was raised from 900 s to 1,800 s | the limit only guards against a hang; the test's own limit is its cycle watchdog, which is unchanged |
 | the order of a clean run in `.ci/run` comes from `dv/tests/run_times.tsv`, which holds the second simulator's times; the open simulator's entries take those or the size of their sources | written by `make run-times` from the runners' own times; it orders the run and changes no result |
 | the chain testbench's checks of the pins in reset (`reset_pins`, and the companion's in `lbist_observe`) start at the second reset edge | a reset of one edge has its pins checked only by the tests that give one (`chain_mem_reset_awake_*`, `chain_mem_reset_short_*`); the link port testbench's `a_reset_quiet` and `a_reset_no_accept` start at the second reset edge as well |
