@@ -1067,6 +1067,17 @@ module tb_memctl
     forced_pass_len = -1;
   endtask
 
+  // one fault in instance 0, a fresh chain and an empty record, reloaded when the target is the reload
+  task automatic prepare_phase_run(seq_state_e target);
+    random_faults(1);
+    fault_count[0] = 1;
+    randomize_chain();
+    write_record(0);
+    boot_reload = target == SEQ_RELOAD;
+    break_op = -1;
+    clear_counts();
+  endtask
+
   task automatic test_power(int rounds);
     seq_state_e targets[8];
     targets = '{
@@ -1083,13 +1094,7 @@ module tb_memctl
       seq_state_e target;
       bit reached;
       target = targets[round%8];
-      random_faults(1);
-      fault_count[0] = 1;
-      randomize_chain();
-      write_record(0);
-      boot_reload = target == SEQ_RELOAD;
-      break_op = -1;
-      clear_counts();
+      prepare_phase_run(target);
       if (target == SEQ_STOPPING) wdog_exp = 5'd8;
       if (target != SEQ_IDLE) begin
         wake();
@@ -1273,13 +1278,7 @@ module tb_memctl
       for (int pattern = 0; pattern < 3; pattern++) begin
         foreach (targets[t]) begin
           bit reached;
-          random_faults(1);
-          fault_count[0] = 1;
-          randomize_chain();
-          write_record(0);
-          boot_reload = targets[t] == SEQ_RELOAD;
-          break_op = -1;
-          clear_counts();
+          prepare_phase_run(targets[t]);
           wake();
           if (targets[t] == SEQ_READY) begin
             wait_ready();
